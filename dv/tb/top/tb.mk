@@ -1,0 +1,74 @@
+# ----------------------------------------------------------------------------
+# tb.mk : top-level testbench sources and test runs
+# ----------------------------------------------------------------------------
+# Included by the top Makefile ahead of its bench rules. The model's table
+# header is generated into the bench's build folder.
+
+BUILD          ?= build
+TOP_MODEL_DIR  ?= $(BUILD)/top/model
+TOP_FILELIST   ?= rtl/hfs_top.f
+TOP_RTL_SRCS   := $(shell grep -v -e '^ *//' -e '^ *$$' -e '^ *[-+]' $(TOP_FILELIST))
+
+top_TOP   := tb_top
+top_SRCS  := \
+	dv/models/fakeregfile_32x46.sv \
+	$(TOP_RTL_SRCS) \
+	$(sort $(wildcard rtl/checkers/*.sv)) \
+	dv/model/hfs_model_dpi_pkg.sv \
+	dv/tb/top/tb_top_if.sv \
+	dv/tb/top/hfs_tb_pkg.sv \
+	dv/tb/top/tb_top.sv
+top_CSRCS := \
+	dv/model/hfs_model_dpi.c \
+	dv/model/hfs_job.c \
+	dv/model/hfs_code.c \
+	dv/model/hfs_decode.c
+top_DEPS  := dv/model/hfs_model.h $(TOP_MODEL_DIR)/hfs_tables.h
+top_FLAGS := --timescale 1ns/1ps -CFLAGS -I$(abspath $(TOP_MODEL_DIR)) dv/tb/top/tb_top.vlt
+
+# The same bench at the reduced build
+top_l2_TOP   := $(top_TOP)
+top_l2_SRCS  := $(top_SRCS)
+top_l2_CSRCS := $(top_CSRCS)
+top_l2_DEPS  := $(top_DEPS)
+top_l2_FLAGS := $(top_FLAGS) -GL_MAX=2
+
+$(TOP_MODEL_DIR)/hfs_tables.h: dv/model/gen_tables.py
+	@mkdir -p $(@D)
+	python3 dv/model/gen_tables.py $@
+
+# ----------------------------------------------------------------------------
+# Test runs
+# ----------------------------------------------------------------------------
+# Each run is top/<test>.<seed>, started with +test=<test> +seed=<seed>.
+# job_<case> runs dv/tests/cases/<case>.job (the same as +test=job_file
+# +JOB=dv/tests/cases/<case>.job). random_job keeps L = 1 and random_list
+# draws L from 1 to L_MAX. In the L_MAX = 2 build the START of blind_l4 is
+# refused with CONFIG_ERR, as the model says.
+
+TOP_TESTS := \
+	top/job_blind_l1.1 \
+	top/job_pbch_l1.1 \
+	top/job_blind_l4.1 \
+	top/job_blind_lN.1 \
+	top/job_pbch_l8.1 \
+	top/regs.1 \
+	top/empty_job.1 \
+	top/start_order.1 \
+	top/start_order.2 \
+	top/reset_mid.1 \
+	top/reset_mid.2 \
+	top/backpressure.1 \
+	top/random_job.1 \
+	top/random_job.2 \
+	top/random_job.3 \
+	top/random_list.1 \
+	top/random_list.2 \
+	top/irq_race.1 \
+	top/timing.1 \
+	top_l2/regs.1 \
+	top_l2/job_blind_l1.1 \
+	top_l2/job_blind_l4.1 \
+	top_l2/job_pbch_l1.1 \
+	top_l2/random_list.1 \
+	top_l2/reset_mid.1

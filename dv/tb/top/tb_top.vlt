@@ -1,0 +1,19 @@
+// ----------------------------------------------------------------------------
+// tb_top.vlt : lint waivers of the top-level testbench
+// ----------------------------------------------------------------------------
+`verilator_config
+
+// Port bundle
+// The classes drive and sample the bundle through a virtual interface, which
+// lint does not follow.
+lint_off -rule UNDRIVEN -file "*/tb_top_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/tb_top_if.sv"
+
+// Testbench classes
+// Members are set and read through class handles, which lint does not track,
+// and register words are passed whole with only some fields read.
+lint_off -rule UNDRIVEN -file "*/hfs_tb_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_pkg.sv"
+
+// One package holds every class of the bench.
+lint_off -rule DECLFILENAME -file "*/hfs_tb_pkg.sv"
