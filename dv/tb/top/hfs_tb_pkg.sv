@@ -240,13 +240,15 @@ package hfs_tb_pkg;
   // ==========================================================================
 
   class apb_driver;
-    virtual tb_top_if vif;
-    tb_rng            rng;
-    semaphore         lock;
-    int               idle_percent = 20;
+    virtual tb_top_if       vif;
+    tb_rng                  rng;
+    semaphore               lock;
+    int                     idle_percent = 20;
+    // pstrb driven on reads, which the slave must ignore
+    logic             [3:0] read_strb    = 4'b0000;
     // Edge of the last write's access phase; reads leave it alone, so a
     // polling thread does not disturb the timing of a START.
-    longint unsigned  last_edge;
+    longint unsigned        last_edge;
 
     function new(virtual tb_top_if ports, tb_rng random);
       vif  = ports;
@@ -282,7 +284,7 @@ package hfs_tb_pkg;
       vif.pwrite  <= write;
       vif.paddr   <= addr[APB_ADDR_W-1:0];
       vif.pwdata  <= write ? wdata : rng.next();
-      vif.pstrb   <= write ? strb : 4'b0000;
+      vif.pstrb   <= write ? strb : read_strb;
       vif.pprot   <= 3'(rng.next());
       @(posedge vif.clk);
       if (!vif.rst_n && !setup_in_reset) begin
@@ -1822,9 +1824,8 @@ package hfs_tb_pkg;
       first.release_model();
     endtask
 
-    // DISCARD before TLAST leaves the stream alone and DISCARD after it
-    // drops the CORESET. The spec does not say what one in the TLAST cycle
-    // does, so that case is only checked for a consistent STATUS and reported.
+    // DISCARD before TLAST or in its cycle leaves the stream loaded, and
+    // DISCARD after it drops the CORESET.
     task automatic discard_race();
       tb_job                  job = ordered_job("DISCARD race");
       logic            [31:0] rdata;
@@ -1855,15 +1856,12 @@ package hfs_tb_pkg;
         if (offset < 0)
           check(value[STATUS_LOADED] && cce_count_of(value) == job.cce_count(), $sformatf(
                 "DISCARD a cycle before TLAST leaves the stream loaded (STATUS %08h)", value));
-        else if (offset > 0)
+        else if (offset == 0)
+          check(value[STATUS_LOADED] && cce_count_of(value) == job.cce_count(), $sformatf(
+                "DISCARD in the TLAST cycle leaves the stream loaded (STATUS %08h)", value));
+        else
           check(!value[STATUS_LOADED] && cce_count_of(value) == 0, $sformatf(
                 "DISCARD a cycle after TLAST drops the CORESET (STATUS %08h)", value));
-        else begin
-          check(value[STATUS_LOADED] ? cce_count_of(value) == job.cce_count() : cce_count_of(value
-                ) == 0, $sformatf(
-                "DISCARD in the TLAST cycle leaves a consistent STATUS (%08h)", value));
-          info($sformatf("DISCARD in the TLAST cycle leaves LOADED %0d", value[STATUS_LOADED]));
-        end
         if (value[STATUS_LOADED]) env.apb.write(REG_CTRL, 32'(1 << CTRL_DISCARD_BIT));
       end
       job.release_model();

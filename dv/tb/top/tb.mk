@@ -17,6 +17,7 @@ top_SRCS  := \
 	dv/model/hfs_model_dpi_pkg.sv \
 	dv/tb/top/tb_top_if.sv \
 	dv/tb/top/hfs_tb_pkg.sv \
+	dv/tb/top/hfs_tb_directed_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -66,9 +67,22 @@ TOP_TESTS := \
 	top/random_list.2 \
 	top/irq_race.1 \
 	top/timing.1 \
+	top/desc_rules.1 \
+	top/pbch_rules.1 \
+	top/stream_rules.1 \
+	top/stream_rules.2 \
+	top/access.1 \
+	top/reset_decode.1 \
+	top/reset_decode.2 \
+	top/holdoff.1 \
+	top/noise_l8.1 \
+	top/noise_l8.2 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
 	top_l2/job_pbch_l1.1 \
 	top_l2/random_list.1 \
-	top_l2/reset_mid.1
+	top_l2/reset_mid.1 \
+	top_l2/desc_rules.1 \
+	top_l2/pbch_rules.1 \
+	top_l2/access.1

@@ -6,6 +6,7 @@ module tb_top;
 
   import hfs_pkg::*;
   import hfs_tb_pkg::*;
+  import hfs_tb_directed_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -66,11 +67,11 @@ module tb_top;
   // Test
   // ==========================================================================
 
-  string   test = "regs";
-  string   job_path = "";
-  int      seed = 1;
-  tb_env   env;
-  tb_tests tests;
+  string      test = "regs";
+  string      job_path = "";
+  int         seed = 1;
+  tb_env      env;
+  tb_directed tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));

@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/tb_top_if.sv"
 // and register words are passed whole with only some fields read.
 lint_off -rule UNDRIVEN -file "*/hfs_tb_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_pkg.sv"
+lint_off -rule UNDRIVEN -file "*/hfs_tb_directed_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_directed_pkg.sv"
 
-// One package holds every class of the bench.
+// Each package holds several classes of the bench.
 lint_off -rule DECLFILENAME -file "*/hfs_tb_pkg.sv"
+lint_off -rule DECLFILENAME -file "*/hfs_tb_directed_pkg.sv"
