@@ -179,9 +179,7 @@ def check_pbch(name, job, tally):
 
 def check_regenerated(folder, tally):
     """The committed files are exactly what gen_cases writes."""
-    jobs = [(n, gen_cases.blind_job(n, *rest)) for n, *rest in gen_cases.BLIND_JOBS]
-    jobs += [(n, gen_cases.pbch_job(n, *rest)) for n, *rest in gen_cases.PBCH_JOBS]
-    for name, job in jobs:
+    for name, job in gen_cases.all_jobs():
         path = folder / name
 
         def same(path=path, job=job):

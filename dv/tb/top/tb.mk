@@ -48,6 +48,18 @@ $(TOP_MODEL_DIR)/hfs_tables.h: dv/model/gen_tables.py
 # refused with CONFIG_ERR, as the model says.
 
 TOP_TESTS := \
+	top/job_blind_l2.1 \
+	top/job_blind_l3.1 \
+	top/job_corner_ties.1 \
+	top/job_corner_crc_flag.1 \
+	top/job_corner_full_scale.1 \
+	top/job_corner_rep16.1 \
+	top/job_corner_switch.1 \
+	top/job_corner_rnti_twice.1 \
+	top/job_corner_overlap.1 \
+	top/job_corner_noise_l8.1 \
+	top/job_timing_worst.1 \
+	top_l2/job_blind_l2.1 \
 	top/job_blind_l1.1 \
 	top/job_pbch_l1.1 \
 	top/job_blind_l4.1 \
