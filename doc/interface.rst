@@ -120,36 +120,36 @@ Offset       Name                 Access  Description
 The fields of each register are listed below. Bits not listed read zero and are
 ignored on write.
 
-==============  =======  ==============  ========  ======================================
-Register        Bits     Field           Reset     Description
-==============  =======  ==============  ========  ======================================
-``PARAM``       3:0      ``L_MAX``       L_MAX     largest list size
-``PARAM``       21:16    ``QUEUE_DEPTH`` 48        descriptor queue depth
-``PARAM``       29:24    ``CCE_DEPTH``   32        CCE buffer depth
-``CTRL``        0        ``START``       0         starts a job
-``CTRL``        1        ``DISCARD``     0         discards a loaded, unused CORESET
-``CTRL``        2        ``CLEAR_QUEUE`` 0         empties the descriptor queue
-``JOB_CFG``     1:0      ``MODE``        0         0 PDCCH blind search, 1 PBCH decode
-``JOB_CFG``     11:8     ``LIST_SIZE``   1         list size L
-``JOB_CFG``     21:16    ``BUDGET``      48        most hypotheses decoded, 0 to 63
-``STATUS``      0        ``BUSY``        0         a job is running
-``STATUS``      1        ``LOADED``      0         the CCE buffer holds an unused CORESET
-``STATUS``      2        ``RECEIVING``   0         a CORESET stream has begun, not ended
-``STATUS``      13:8     ``CCE_COUNT``   0         whole CCEs of the last complete stream
-``STATUS``      21:16    ``QUEUE_COUNT`` 0         descriptors in the queue
-``IRQ_STATUS``  0        ``JOB_DONE``    0         a job has ended
-``IRQ_STATUS``  1        ``STREAM_ERR``  0         a stream exceeded 32 CCEs
-``IRQ_STATUS``  2        ``CONFIG_ERR``  0         a START was refused for its configuration
-``IRQ_ENABLE``  2:0      as IRQ_STATUS   0         enables of the three causes
-``DESC_PUSH``   4:0      ``FIRST_CCE``   \-        first CCE, 0 to 31
-``DESC_PUSH``   12:8     ``AGG_LEVEL``   \-        aggregation level, 1, 2, 4, 8 or 16
-``DESC_PUSH``   23:16    ``PAYLOAD``     \-        DCI payload size A in bits
-``DESC_PUSH``   25:24    ``RNTI_LIST``   \-        RNTI list, 0 to 3
-``CNT_*``       31:0     ``COUNT``       0         counter value
-``RNTI[e]``     15:0     ``VALUE``       0         RNTI value
-``RNTI[e]``     16       ``ENABLE``      0         entry takes part in RNTI matching
-``DESC[i]``     25:0     as DESC_PUSH    0         descriptor i as pushed, zero past the count
-==============  =======  ==============  ========  ======================================
+==============  =======  =================  ========  ============================================
+Register        Bits     Field              Reset     Description
+==============  =======  =================  ========  ============================================
+``PARAM``       3:0      ``L_MAX``          L_MAX     largest list size
+``PARAM``       21:16    ``QUEUE_DEPTH``    48        descriptor queue depth
+``PARAM``       29:24    ``CCE_DEPTH``      32        CCE buffer depth
+``CTRL``        0        ``START``          0         starts a job
+``CTRL``        1        ``DISCARD``        0         discards a loaded, unused CORESET
+``CTRL``        2        ``CLEAR_QUEUE``    0         empties the descriptor queue
+``JOB_CFG``     1:0      ``MODE``           0         0 PDCCH blind search, 1 PBCH decode
+``JOB_CFG``     11:8     ``LIST_SIZE``      1         list size L
+``JOB_CFG``     21:16    ``BUDGET``         48        most hypotheses decoded, 0 to 63
+``STATUS``      0        ``BUSY``           0         a job is running
+``STATUS``      1        ``LOADED``         0         the CCE buffer holds an unused CORESET
+``STATUS``      2        ``RECEIVING``      0         a CORESET stream has begun, not ended
+``STATUS``      13:8     ``CCE_COUNT``      0         whole CCEs of the last complete stream
+``STATUS``      21:16    ``QUEUE_COUNT``    0         descriptors in the queue
+``IRQ_STATUS``  0        ``JOB_DONE``       0         a job has ended
+``IRQ_STATUS``  1        ``STREAM_ERR``     0         a stream exceeded 32 CCEs
+``IRQ_STATUS``  2        ``CONFIG_ERR``     0         a START was refused for its configuration
+``IRQ_ENABLE``  2:0      as IRQ_STATUS      0         enables of the three causes
+``DESC_PUSH``   4:0      ``FIRST_CCE``      \-        first CCE, 0 to 31
+``DESC_PUSH``   12:8     ``AGG_LEVEL``      \-        aggregation level, 1, 2, 4, 8 or 16
+``DESC_PUSH``   23:16    ``PAYLOAD``        \-        DCI payload size A in bits
+``DESC_PUSH``   25:24    ``RNTI_LIST``      \-        RNTI list, 0 to 3
+``CNT_*``       31:0     ``COUNT``          0         counter value
+``RNTI[e]``     15:0     ``VALUE``          0         RNTI value
+``RNTI[e]``     16       ``ENABLE``         0         entry takes part in RNTI matching
+``DESC[i]``     25:0     as DESC_PUSH       0         descriptor i as pushed, zero past the count
+==============  =======  =================  ========  ============================================
 
 Entry e of the RNTI table belongs to list e/8 (integer division), so each of the four
 lists holds eight entries. Descriptor fields are stored as written, including values
@@ -282,7 +282,9 @@ enabled entries of the members' lists.
 
 Candidates that overlap without being equal, such as an aggregation-level-16 candidate
 that contains an aggregation-level-8 one, are separate hypotheses. Each is decoded from
-the same soft bits, and each can be FOUND.
+the same soft bits, and each can be FOUND. Note that a level-16 candidate whose first
+eight CCEs hold a level-8 DCI of the same size normally decodes that DCI, because both
+levels use the same N = 512 code and the second half only adds repetitions.
 
 7.3 Budget and scan
 -------------------
@@ -328,7 +330,7 @@ Bits     Field             Value
 13:8     ``FIRST_MEMBER``  first member of the hypothesis, or ``INDEX`` when SKIPPED or
                            INVALID
 15:14    ``RNTI_LIST``     descriptor's ``RNTI_LIST`` field (0 for PBCH)
-18:16    ``RNTI_ENTRY``    matched entry within the list when FOUND, else 0
+18:16    ``RNTI_ENTRY``    matched entry within the list when FOUND, else 0 (0 for PBCH)
 19       ``PBCH``          1 for the PBCH record
 27:20    ``PAYLOAD``       descriptor's ``PAYLOAD`` field (32 for PBCH)
 36:32    ``AGG_LEVEL``     descriptor's ``AGG_LEVEL`` field (8 for PBCH)
@@ -474,8 +476,8 @@ x = 0 to h-1.
 
 All LLRs are integers from -127 to +127. The two functions are listed below.
 
-- f(a, b) = -min(|a|, |b|) when exactly one of a and b is negative, else
-  +min(|a|, |b|).
+- f(a, b) = -min(\|a\|, \|b\|) when exactly one of a and b is negative, else
+  +min(\|a\|, \|b\|).
 - g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b - a), where sat limits to -127..+127.
 
 The hard decision of an LLR is hd(a) = 1 when a < 0, else 0.
@@ -504,14 +506,14 @@ Path metrics cannot overflow, because their sum is at most 512·127 < 2^16.
 11.11 Rate-0 node
 -----------------
 
-Every live path adds the sum of |alpha[x]| over the elements of the node's alpha that
+Every live path adds the sum of \|alpha[x]\| over the elements of the node's alpha that
 are negative, and sets the node's beta to zero.
 
 11.12 Information leaf and selection
 ------------------------------------
 
 At an information leaf with LLR a, every live path in lane l gives two candidates, bit
-b = 0 and b = 1, with candidate index 2l + b and metric PM + |a| when b differs from
+b = 0 and b = 1, with candidate index 2l + b and metric PM + \|a\| when b differs from
 hd(a), and PM otherwise.
 
 With S live lanes, the first min(2S, L) candidates in the order of ascending metric,
@@ -564,13 +566,13 @@ every check.
 -----------------
 
 Each live path takes beta[x] = hd(alpha[x]) for the node's 2^s LLRs. Its fork positions
-are the first F = min(L-1, 2^s) positions x in the order of ascending |alpha[x]|, ties
+are the first F = min(L-1, 2^s) positions x in the order of ascending \|alpha[x]\|, ties
 going to the lower x. A clone has its parent's alpha, so it has its parent's fork
 positions.
 
 Then F fork steps follow. In step q every live path in lane l gives two candidates:
 b = 0 keeps beta, with metric PM, and b = 1 flips beta at its q-th fork position, with
-metric PM + |alpha| at that position. The candidate index is 2l + b, and the selection
+metric PM + \|alpha\| at that position. The candidate index is 2l + b, and the selection
 and lane assignment are those of section 11.12.
 
 After the last step, the node's information bits are u = beta·G_s (G_s the s-th
@@ -605,8 +607,11 @@ The following hold in every decode and are checked by assertions.
 The bounds below hold while the output stream is ready, counted from the cycle in which
 the job takes the buffer.
 
-- A hypothesis with N = 512, L = 8 and A = 140 occupies the decoder for at most 2,400
-  cycles, rate recovery included.
+- A hypothesis with N = 512, L = 8 and A = 140 takes at most 2,400 cycles, rate
+  recovery included. For a job of one such descriptor, this is counted from the cycle
+  the job takes the buffer to the acceptance of the record's last beat. In a job of
+  several, the last beats of consecutive records of such hypotheses are at most 2,400
+  cycles apart.
 - The record of descriptor i is complete within 2,400·H + 16·(i + 1) + 200 cycles,
   where H is the number of hypotheses decoded whose first member is at index i or below.
 - A job of 48 decoded hypotheses of the kind above ends within 120,000 cycles.

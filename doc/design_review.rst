@@ -1,0 +1,119 @@
+.. ----------------------------------------------------------------------------
+.. design_review.rst : design review findings and their coverage
+.. ----------------------------------------------------------------------------
+
+########################
+Heifer-SCL design review
+########################
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time by reading the plan against the
+requirements. Each finding below was shown with a failing case. The table gives the
+fix taken into the specification and the test or run that covers it. A test that is
+not written yet is marked so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - Job 1 decodes CORESET S1 and job 2 is started before S2 arrives. The buffer still
+       holds S1, so job 2 decodes the old slot, and a START during a half-received S2
+       decodes a mix of both.
+     - High
+     - LOADED flag set by TLAST and taken by the job; a started job waits for TLAST
+       (specification sections 5.2 and 6.3).
+     - ``make test``: top-level tests ``start_order`` and ``stream_rules`` (START
+       before and during a stream, two jobs back to back).
+   * - DR-2
+     - PBCH job with a clean MIB. The survivor mask is the union of descriptor lists,
+       which is empty in PBCH mode, so every path is dropped at parity bit 8.
+     - High
+     - PBCH checks all 24 parity bits unmasked with a one-entry mask and picks the
+       lowest-metric path (11.13, 11.15). PBCH START with a non-empty queue is refused,
+       and fewer than 8 loaded CCEs give INVALID.
+     - ``make test``: ``job_pbch_l1``, ``job_pbch_l8`` and ``pbch_rules`` (refused
+       START with descriptors queued, short streams giving INVALID).
+   * - DR-3
+     - N = 256, L = 2, fork at leaf 251. The combine of node 248 to 251 needs the clone's
+       partial sums from its parent's bank while the f of node 252 to 255 writes
+       stage-1 LLRs to its own bank, so one pointer per stage set at the prune is wrong
+       for one of them.
+     - High
+     - Separate LLR and partial-sum pointer tables, clones copy all pointers, and every
+       write of a stage moves every live lane's pointer of that kind to its own bank.
+     - Reference-count assertion in the core checker, run in every test that holds the
+       core. Decode-core tests ``core/sweep`` and ``core/random`` (forks next to
+       information bits, rate-1 nodes followed by leaves and rate-0 nodes).
+   * - DR-4
+     - L = 2, A = 40. A path that fails the first parity bit is removed, so the live
+       count falls below min(2^i, L) and the invariant fails in ordinary decodes.
+     - Medium
+     - Superseded by SR-1: failing paths are flagged, not removed, so the invariant
+       holds exactly as the requirements state it (12).
+     - Live-count assertion in the path checker, run in every test.
+   * - DR-5
+     - PDCCH START with an empty queue. No record is ever produced, the job never
+       ends, and configuration and input stay blocked until reset.
+     - High
+     - A PDCCH job with an empty queue ends at once with JOB_DONE and no record,
+       without taking the buffer (6.1).
+     - ``make test``: top-level tests ``empty_job`` and ``reset_decode`` (empty job
+       started in the first cycle after reset).
+   * - DR-6
+     - An invalid descriptor sharing a key with a valid one became a member and got two
+       records, and SKIPPED against INVALID was undefined once the budget was reached.
+     - Medium
+     - Validity is decided first. Members are valid descriptors with equal keys, and
+       SKIPPED applies to valid descriptors only (7.1 to 7.3).
+     - ``make test``: ``desc_rules`` (invalid descriptors sharing keys with valid
+       ones, invalid descriptors after the budget, budgets 0, 1 and exact) and
+       ``random_job``.
+   * - DR-7
+     - Each LLR bank half is 1,920 bits, so a wrapper that chose macros by size put all
+       of them in flops, adding area and missing the macro requirement.
+     - Medium
+     - Each memory wrapper instance selects macro or flops by an explicit parameter.
+     - ``make synth`` reports the macro count and bits.
+   * - DR-8
+     - The plan's cycle and area estimates were low.
+     - Low
+     - Estimates corrected. Partial sums are shared by pointer and never copied.
+     - Cycle figures from ``make test`` (``timing``, ``job_timing_worst``). Area from
+       ``make synth``.
+   * - SR-1
+     - L = 8, noise-only candidate, one RNTI. If four paths pass parity bit 7 and
+       failing paths are freed, the selection at each later parity bit keeps both
+       children of every path, one child of each always matches, and noise passes the
+       CRC almost every time.
+     - High
+     - A failing path is flagged (mask zero), keeps competing and can never win. The
+       decode ends when every path is flagged (11.13).
+     - Model check on noise-only candidates (``make test``, model checks). Top-level
+       tests ``noise_l8`` and ``job_corner_noise_l8`` (no FOUND over noise at L = 8).
+   * - SR-2
+     - CORESET A is loaded and idle while the source starts CORESET B just before
+       START for A. B overwrites A, and A's descriptors are decoded on B's soft bits
+       with no error.
+     - High
+     - ``s_axis_tready`` is low while a CORESET is loaded and unused, and
+       ``CTRL.DISCARD`` drops an unused CORESET (5.3).
+     - ``make test``: ``stream_rules`` (a second stream held off while a CORESET is
+       loaded, DISCARD releasing it).
+   * - SR-3
+     - Hypotheses of different A with the output stalled. The builder reorders h0's
+       latched bits with a permutation that the constructor has already replaced by
+       h2's, so a FOUND record carries a wrong payload.
+     - High
+     - Decided payload bits are stored at index Pi(k), in payload order, so no table
+       is needed once the decode ends (11.12).
+     - ``make test``: ``holdoff`` (output held for 6,000 cycles with hypotheses of
+       different sizes decoded behind it).
