@@ -609,9 +609,9 @@ the job takes the buffer.
 
 - A hypothesis with N = 512, L = 8 and A = 140 takes at most 2,400 cycles, rate
   recovery included. For a job of one such descriptor, this is counted from the cycle
-  the job takes the buffer to the acceptance of the record's last beat. In a job of
-  several, the last beats of consecutive records of such hypotheses are at most 2,400
-  cycles apart.
+  the job takes the buffer to the acceptance of the record's last beat, both cycles
+  counted. In a job of several, the last beats of two records of such hypotheses that
+  are adjacent on the output stream are at most 2,400 cycles apart.
 - The record of descriptor i is complete within 2,400·H + 16·(i + 1) + 200 cycles,
   where H is the number of hypotheses decoded whose first member is at index i or below.
 - A job of 48 decoded hypotheses of the kind above ends within 120,000 cycles.

@@ -63,6 +63,11 @@ package hfs_tb_pkg;
   localparam longint unsigned BOUND_END = 8;
   localparam longint unsigned BOUND_JOB_48 = 120_000;
 
+  // Hypotheses under the 2,400-cycle bound
+  localparam int BOUND_N_LOG2 = 9;
+  localparam int BOUND_LIST_SIZE = 8;
+  localparam int BOUND_PAYLOAD = 140;
+
   function automatic logic [APB_ADDR_W-1:0] rnti_addr(int entry);
     return REG_RNTI_BASE + APB_ADDR_W'(4 * entry);
   endfunction
@@ -123,6 +128,32 @@ package hfs_tb_pkg;
           header[47:45], header[39:37], header[31:28]
         }
     );
+  endfunction
+
+  function automatic int ceil_log2(int value);
+    int result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  // log2 of the mother code length of a PDCCH hypothesis
+  function automatic int mother_log2(int payload, int agg_level);
+    int k = payload + CRC_W;
+    int e = LLRS_PER_CCE * agg_level;
+    int c = ceil_log2(e);
+    int n1 = (8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e) ? c - 1 : c;
+    int n2 = ceil_log2(8 * k);
+    int n = n1 < n2 ? n1 : n2;
+    if (n > N_LOG2_MAX) n = N_LOG2_MAX;
+    return n < N_LOG2_MIN ? N_LOG2_MIN : n;
+  endfunction
+
+  // Decoded PDCCH record with N = 512 and A = 140
+  function automatic bit bounded_record(logic [63:0] header);
+    int payload = int'(header[27:20]);
+    int level = int'(header[36:32]);
+    if (header[7:6] > 2'd1 || header[19] || payload != BOUND_PAYLOAD) return 1'b0;
+    return mother_log2(payload, level) == BOUND_N_LOG2;
   endfunction
 
   // Beats of a record: the header, plus ceil(A/64) payload beats when FOUND
@@ -473,6 +504,7 @@ package hfs_tb_pkg;
     bit                      last             [$];
     longint unsigned         when             [$];
     longint unsigned         ready_cycles;
+    longint unsigned         last_stall;
     int                      stability_errors;
 
     function new(virtual tb_top_if ports, tb_rng random);
@@ -533,6 +565,7 @@ package hfs_tb_pkg;
         ready = !hold && vif.cycle >= hold_until && holdoff == 0 && rng.chance(ready_percent);
         vif.m_axis_tready <= ready;
         if (ready) ready_cycles++;
+        else last_stall = vif.cycle;
       end
     endtask
   endclass
@@ -568,6 +601,12 @@ package hfs_tb_pkg;
     longint unsigned  done_edge;
     longint unsigned  take_edge;
     int               sink_mark;
+
+    // Bounded records of the job in flight
+    int               spacing_pairs;
+    longint unsigned  spacing_max;
+    int               single_checks;
+    longint unsigned  single_latency;
 
     // Flow knobs pinned from the command line, or -1
     int               pin_ready             = -1;
@@ -868,6 +907,7 @@ package hfs_tb_pkg;
       int records = 0;
       int decoded = hfs_model_cnt(job.handle, 0);
       int busy_cycles = int'(done_edge - start_edge) - 2;
+      bit output_ready = sink.always_ready() && sink.last_stall < take_edge;
       logic [31:0] value;
       int seen[int];
       longint unsigned first_done[int];
@@ -915,7 +955,7 @@ package hfs_tb_pkg;
         if (job.mode == 0) begin
           check_one_record_each(job, seen);
         end
-        if (sink.always_ready() && job.takes_buffer()) begin
+        if (output_ready && job.takes_buffer()) begin
           int late = 0;
           foreach (first_done[index]) begin
             longint unsigned limit;
@@ -942,6 +982,7 @@ package hfs_tb_pkg;
           check(late == 0, $sformatf("%s: every record within its cycle bound", job.name));
         end
       end
+      check_spacing(job, output_ready && job.takes_buffer());
 
       // The buffer is held from the take to the end of the job, so
       // s_axis_tready stays low in between.
@@ -1024,6 +1065,103 @@ package hfs_tb_pkg;
       @(posedge vif.clk);
       check(!vif.irq, $sformatf("%s: irq low after JOB_DONE is cleared", job.name), 1'b1);
     endtask
+
+    // Records of hypotheses with N = 512, L = 8 and A = 140. A job of one
+    // descriptor is bounded from the take to its last beat, a longer job
+    // between the last beats of two such records that follow each other.
+    // Edge differences count both end cycles, the stricter reading.
+    function void check_spacing(tb_job job, bit output_ready);
+      longint unsigned bound = BOUND_HYPOTHESIS;
+      int              got = sink.data.size() - sink_mark;
+      int              j = 0;
+      int              records = 0;
+      int              late = 0;
+      bit              previous_bounded = 1'b0;
+      longint unsigned previous_edge = 0;
+      longint unsigned first_latency = 0;
+
+      spacing_pairs  = 0;
+      spacing_max    = 0;
+      single_checks  = 0;
+      single_latency = 0;
+      if (job.mode != 0 || job.list_size != BOUND_LIST_SIZE) return;
+
+      while (j < got) begin
+        logic [63:0] header = sink.data[sink_mark+j];
+        int length = record_beats(header);
+        bit bounded = bounded_record(header);
+        longint unsigned end_edge;
+        if (j + length > got) break;
+        end_edge = sink.when[sink_mark+j+length-1];
+
+        if (bounded) records++;
+        if (bounded && records == 1) first_latency = end_edge - take_edge;
+        if (bounded && output_ready) begin
+
+          // One descriptor
+          if (job.desc.size() == 1) begin
+            single_checks++;
+            single_latency = end_edge - take_edge;
+            check(single_latency <= bound, $sformatf(
+                  {
+                    "%s: record of its one N = 512, L = 8, A = 140 descriptor ends %0d cycles",
+                    " after the take (bound %0d)"
+                  },
+                  job.name,
+                  single_latency,
+                  bound
+                  ));
+          end
+
+          // Consecutive records
+          if (previous_bounded) begin
+            longint unsigned gap = end_edge - previous_edge;
+            spacing_pairs++;
+            if (gap > spacing_max) spacing_max = gap;
+            if (gap > bound) begin
+              late++;
+              if (late <= 4)
+                check(1'b0, $sformatf(
+                      "%s: record %0d ends %0d cycles after the record before it (bound %0d)",
+                      job.name,
+                      header[5:0],
+                      gap,
+                      bound
+                      ));
+            end
+          end
+        end
+        previous_bounded = bounded;
+        previous_edge = end_edge;
+        j += length;
+      end
+
+      if (records == 0) return;
+      if (!output_ready) begin
+        info($sformatf(
+             "%s: %0d N = 512, L = 8, A = 140 records not timed, the output was held",
+             job.name,
+             records
+             ));
+        return;
+      end
+      if (spacing_pairs != 0)
+        check(late == 0, $sformatf(
+              {
+                "%s: %0d pairs of consecutive N = 512, L = 8, A = 140 records end at most",
+                " %0d cycles apart (bound %0d)"
+              },
+              job.name,
+              spacing_pairs,
+              spacing_max,
+              bound
+              ));
+      info($sformatf(
+           "%s: first N = 512, L = 8, A = 140 record ends %0d cycles after the take",
+           job.name,
+           first_latency
+           ));
+    endfunction
 
     function void check_one_record_each(tb_job job, int seen[int]);
       int bad = 0;
@@ -2268,35 +2406,29 @@ package hfs_tb_pkg;
     // timing
     // ------------------------------------------------------------------------
 
-    // 48 hypotheses with N = 512 and A = 140 at the largest list size. The
-    // level-4 DCI of blind_l1 is copied into every group of four CCEs, so the
-    // aligned level-4 candidates decode in full.
+    // timing_worst.job holds 48 hypotheses with N = 512, L = 8 and A = 140,
+    // eight level-4 DCIs and 40 candidates whose decodes run furthest. The
+    // whole queue runs first, then each descriptor in a job of its own.
     task automatic test_timing();
-      tb_job           source = env.load_job({env.cases_dir, "/blind_l1.job"});
-      tb_job           job = new("timing job");
+      tb_job           job;
+      int              words           [$];
       int              beats;
-      int              start_cce = 8;
-      longint unsigned previous;
+      int              singles = 0;
+      longint unsigned worst = 0;
+      int              worst_index = 0;
 
-      check(source != null, "blind_l1.job read for the timing job");
-      if (source == null) return;
-      job.list_size = env.l_max;
-      job.budget    = 48;
-      job.rnti      = source.rnti;
-      for (int group = 0; group < CCE_DEPTH / 4; group++)
-        for (int k = 0; k < 4 * LLRS_PER_CCE; k++)
-          job.llr.push_back(source.llr[LLRS_PER_CCE*start_cce+k]);
-      for (int first = 0; first < CCE_DEPTH; first += 4)
-        job.desc.push_back(desc_word(first, 4, 140, 0));
-      for (int first = 0; first <= 24 && job.desc.size() < 48; first++)
-        job.desc.push_back(desc_word(first, 8, 140, 0));
-      for (int first = 0; first <= 16 && job.desc.size() < 48; first++)
-        job.desc.push_back(desc_word(first, 16, 140, 0));
-      source.release_model();
-
+      job = env.load_job({env.cases_dir, "/timing_worst.job"});
+      check(job != null, "timing_worst.job read for the timing job");
+      if (job == null) return;
+      check(env.l_max >= BOUND_LIST_SIZE && job.list_size == BOUND_LIST_SIZE, $sformatf(
+            "timing job at list size %0d in a build of L_MAX %0d", job.list_size, env.l_max));
+      if (env.l_max < job.list_size) return;
+      job.name = "timing job";
       env.sink.ready_percent = 100;
+      env.sink.holdoff_percent = 0;
       env.source.gap_percent = 0;
-      job.build_model();
+
+      // Whole queue
       beats = hfs_model_run(job.handle, env.l_max);
       check(hfs_model_cnt(job.handle, 0) == 48, "timing job decodes 48 hypotheses in the model");
       env.configure(job);
@@ -2306,22 +2438,41 @@ package hfs_tb_pkg;
       env.take_edge = env.start_edge;
       env.wait_done(job);
       env.check_job(job, beats);
-      check(env.done_edge - env.start_edge < BOUND_JOB_48, $sformatf(
-            "48 hypotheses end %0d cycles after START (bound %0d)",
-            env.done_edge - env.start_edge,
+      check(env.done_edge - env.take_edge <= BOUND_JOB_48, $sformatf(
+            "48 hypotheses end %0d cycles after the buffer was taken (bound %0d)",
+            env.done_edge - env.take_edge,
             BOUND_JOB_48
             ));
+      check(env.spacing_pairs == 47, $sformatf(
+            "timing job: spacing timed between all 48 records (%0d pairs)", env.spacing_pairs));
 
-      // Record-to-record spacing
-      previous = env.take_edge;
-      for (int j = env.sink_mark; j < env.sink.data.size(); j++) begin
-        if (env.sink.last[j]) begin
-          info($sformatf(
-               "timing: record ends %0d cycles after the previous one", env.sink.when[j] - previous
-               ));
-          previous = env.sink.when[j];
+      // One descriptor a job
+      words = job.desc;
+      foreach (words[i]) begin
+        job.name = $sformatf("timing descriptor %0d", i);
+        job.desc = '{words[i]};
+        job.build_model();
+        beats = hfs_model_run(job.handle, env.l_max);
+        env.configure(job);
+        env.load_stream(job);
+        env.sink_mark = env.sink.data.size();
+        env.start(job, 1'b0);
+        env.take_edge = env.start_edge;
+        env.wait_done(job);
+        env.check_job(job, beats);
+        singles += env.single_checks;
+        if (env.single_checks != 0 && env.single_latency > worst) begin
+          worst       = env.single_latency;
+          worst_index = i;
         end
       end
+      check(singles == words.size(), $sformatf(
+            "%0d of %0d single-descriptor jobs timed from the take", singles, words.size()));
+      info($sformatf(
+           "timing: longest single-descriptor job, descriptor %0d, ends %0d cycles after the take",
+           worst_index,
+           worst
+           ));
       job.release_model();
     endtask
   endclass
