@@ -199,6 +199,118 @@ $(foreach test,$(TESTS), \
 
 
 # ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Every Verilator bench of the suite is built again with line and user
+# coverage under $(BUILD)/coverage/<bench>/, and each run writes its data next
+# to its log. The report merges the data with verilator_coverage and counts
+# the line points of rtl/*.sv, which hold every branch arm. The unit benches
+# reach what the top level cannot, such as N = 32 and 64 in the decode core.
+
+# Coverage counters keep Verilator from splitting vectors that are built bit
+# by bit, so it reports UNOPTFLAT on them. The warning is about speed only.
+
+COVERAGE            := $(BUILD)/coverage
+COVERAGE_VFLAGS     := --coverage-line --coverage-user -Wno-UNOPTFLAT
+COVERAGE_MIN        := 90
+COVERAGE_JOBS       := 2
+COVERAGE_CHECKER    := rtl/checkers/hfs_cover_checker.sv
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_GENERATED  := rtl/hfs_polar_tables_pkg.sv
+COVERAGE_BENCHES    := $(foreach bench,$(BENCHES),$(if $($(bench)_TOP),$(bench)))
+COVERAGE_TESTS      := $(filter $(addsuffix /%,$(COVERAGE_BENCHES)),$(TESTS))
+
+.PHONY: coverage
+
+coverage:
+	@rm -f $(foreach test,$(COVERAGE_TESTS),$(COVERAGE)/$(test).log $(COVERAGE)/$(test).dat)
+	@$(MAKE) --no-print-directory $(addprefix $(COVERAGE)/,$(addsuffix /sim,$(COVERAGE_BENCHES)))
+	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) \
+	  $(addprefix coverage-run/,$(COVERAGE_TESTS)) || true
+	@$(PYTHON) dv/coverage/coverage_report.py --build $(COVERAGE) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --checker $(COVERAGE_CHECKER) \
+	  $(addprefix --skip ,$(COVERAGE_GENERATED)) --minimum $(COVERAGE_MIN) $(COVERAGE_TESTS)
+
+# Bench build with coverage
+define COVERAGE_BENCH_RULES
+$(COVERAGE)/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(WAIVERS)
+	@mkdir -p $(COVERAGE)/$(1)
+	@echo "coverage build: $(1)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(COVERAGE_VFLAGS) --top-module $$($(1)_TOP) \
+	  -Mdir $(COVERAGE)/$(1)/obj -o ../sim $$($(1)_FLAGS) $(WAIVERS) \
+	  $$($(1)_SRCS) $$($(1)_CSRCS) \
+	  > $(COVERAGE)/$(1)/build.log 2>&1 || { tail -n 40 $(COVERAGE)/$(1)/build.log; exit 1; }
+endef
+
+# Run with coverage; a non-zero exit appends a line, so the log no longer passes
+define COVERAGE_TEST_RULE
+.PHONY: coverage-run/$(1)
+coverage-run/$(1): $(COVERAGE)/$(2)/sim
+	@echo "coverage run: $(1)"
+	@timeout $(TEST_TIMEOUT) $(COVERAGE)/$(2)/sim +test=$(3) +seed=$(4) \
+	  +verilator+rand+reset+2 +verilator+seed+$(4) +verilator+quiet \
+	  +verilator+coverage+file+$(COVERAGE)/$(1).dat $$($(2)_ARGS) \
+	  > $(COVERAGE)/$(1).log 2>&1 || echo "exit status $$$$?" >> $(COVERAGE)/$(1).log
+endef
+
+$(foreach bench,$(COVERAGE_BENCHES),$(eval $(call COVERAGE_BENCH_RULES,$(bench))))
+$(foreach test,$(COVERAGE_TESTS), \
+	$(eval $(call COVERAGE_TEST_RULE,$(test),$(call test_bench,$(test)),$(call test_name,$(test)),$(call test_seed,$(test)))))
+
+# ----------------------------------------------------------------------------
+# Link level
+# ----------------------------------------------------------------------------
+# Not part of CI, because it takes several minutes. The frames and jobs are
+# written under $(BUILD)/link, and each RTL run logs beside its job.
+
+LINK_DIR := $(BUILD)/link
+
+.PHONY: link
+
+link: $(MODEL_CLI) $(BUILD)/top/sim
+	$(PYTHON) dv/scripts/gen_link.py --out $(LINK_DIR)
+	$(PYTHON) dv/scripts/link_compare.py --cli $(MODEL_CLI) --sim $(BUILD)/top/sim \
+	  --link $(LINK_DIR)
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+# Both run the OpenROAD flow in $(FLOW_HOME) from syn/config.mk and
+# syn/constraints.sdc, and both start from empty folders, because the flow
+# does not notice a change of L_MAX. synth stops at the floorplan, where the
+# netlist is timed before any buffer is added. pnr lays the block out at
+# L_MAX = 2, because the full size is past 40,000 cells.
+
+FLOW_CONFIG := $(CURDIR)/syn/config.mk
+FLOW_REPORT := $(CURDIR)/syn/report.tcl
+FLOW_JOBS   := 2
+FLOW_STEPS  := logs objects reports results
+SYNTH_DIR   := $(abspath $(BUILD)/syn)
+SYNTH_L_MAX := 8
+PNR_DIR     := $(abspath $(BUILD)/pnr)
+PNR_L_MAX   := 2
+
+flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(1) L_MAX=$(2) NUM_CORES=$(FLOW_JOBS)
+
+.PHONY: synth pnr flow-home
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+
+synth: flow-home
+	rm -rf $(addprefix $(SYNTH_DIR)/,$(FLOW_STEPS))
+	$(call flow_make,$(SYNTH_DIR),$(SYNTH_L_MAX)) synth 2_1_floorplan
+	HFS_STAGE=synth $(call flow_make,$(SYNTH_DIR),$(SYNTH_L_MAX)) run \
+	  RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_report
+
+pnr: flow-home
+	rm -rf $(addprefix $(PNR_DIR)/,$(FLOW_STEPS))
+	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) finish
+	HFS_STAGE=pnr $(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) run \
+	  RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_report
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Every row of the table is a deliberate bug, applied to its own copy of the
