@@ -294,16 +294,21 @@ module hfs_sc_datapath
   logic [L_MAX-1:0][METRIC_W-1:0] penalty;
 
   for (genvar lane = 0; lane < L_MAX; lane++) begin : g_penalty
-    logic [ROW_SUM_W-1:0] row_sum;
+    logic [2*PE_COUNT-2:0][ROW_SUM_W-1:0] sum;
+    logic [ ROW_SUM_W-1:0]                row_sum;
 
-    always_comb begin
-      row_sum = '0;
-      for (int element = 0; element < PE_COUNT; element++) begin
-        if (result[lane][element][LLR_W-1] && (element < (1 << post_stage))) begin
-          row_sum = row_sum + ROW_SUM_W'(MAG_W'(-result[lane][element]));
-        end
-      end
+    // Balanced adder tree, leaves at PE_COUNT-1 .. 2*PE_COUNT-2
+    for (genvar element = 0; element < PE_COUNT; element++) begin : g_leaf
+      assign sum[PE_COUNT-1+element] =
+          (result[lane][element][LLR_W-1] && (element < (1 << post_stage)))
+          ? ROW_SUM_W'(MAG_W'(-result[lane][element])) : '0;
     end
+
+    for (genvar node = PE_COUNT - 2; node >= 0; node--) begin : g_node
+      assign sum[node] = sum[2*node+1] + sum[2*node+2];
+    end
+
+    assign row_sum = sum[0];
 
     always_ff @(posedge clk) begin
       if (post_valid) begin
