@@ -279,7 +279,8 @@ link: $(MODEL_CLI) $(BUILD)/top/sim
 # syn/constraints.sdc, and both start from empty folders, because the flow
 # does not notice a change of L_MAX. synth stops at the floorplan, where the
 # netlist is timed before any buffer is added. pnr lays the block out at
-# L_MAX = 2, because the full size is past 40,000 cells.
+# L_MAX = 2, because the full size is past 40,000 cells, and it stops after
+# synthesis when the reduced netlist is past that count as well.
 
 FLOW_CONFIG := $(CURDIR)/syn/config.mk
 FLOW_REPORT := $(CURDIR)/syn/report.tcl
@@ -293,6 +294,9 @@ PNR_L_MAX   := 2
 flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(1) L_MAX=$(2) NUM_CORES=$(FLOW_JOBS)
 
+flow_report = HFS_STAGE=$(3) $(call flow_make,$(1),$(2)) run \
+	RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_$(3)
+
 .PHONY: synth pnr flow-home
 
 flow-home:
@@ -301,14 +305,14 @@ flow-home:
 synth: flow-home
 	rm -rf $(addprefix $(SYNTH_DIR)/,$(FLOW_STEPS))
 	$(call flow_make,$(SYNTH_DIR),$(SYNTH_L_MAX)) synth 2_1_floorplan
-	HFS_STAGE=synth $(call flow_make,$(SYNTH_DIR),$(SYNTH_L_MAX)) run \
-	  RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_report
+	$(call flow_report,$(SYNTH_DIR),$(SYNTH_L_MAX),synth)
 
 pnr: flow-home
 	rm -rf $(addprefix $(PNR_DIR)/,$(FLOW_STEPS))
+	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) synth
+	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),size)
 	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) finish
-	HFS_STAGE=pnr $(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) run \
-	  RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_report
+	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),pnr)
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -317,7 +321,7 @@ pnr: flow-home
 # tree under $(BUILD)/mutants/<id>/ and run there against its test.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_JOBS  := 2
+MUTANT_JOBS  := 4
 
 .PHONY: mutants
 

@@ -160,6 +160,11 @@ module hfs_search_scheduler_checker
   a_pbch_record_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.pbch == pbch_job_q);
 
+  // Only a decoded member closes a hypothesis.
+  a_last_member_only_on_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd.last_member |-> cmd.kind == CMD_MEMBER);
+
   a_budget_respected :
   assert property (@(posedge clk) disable iff (!rst_n)
       inc_decoded && !pbch_job_q |-> hypotheses_q < budget);
