@@ -1,0 +1,69 @@
+# ----------------------------------------------------------------------------
+# config.mk : OpenROAD flow configuration of hfs_top on ASAP7
+# ----------------------------------------------------------------------------
+
+HFS_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_top.f
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = hfs_top
+
+# List size of the build, 8 for the shipped size
+export L_MAX             ?= 8
+export VERILOG_TOP_PARAMS = L_MAX $(L_MAX)
+
+# Sources in file-list order. Comment and blank lines are dropped, and an
+# option line stops the build, because it would be passed on as a file name.
+HFS_SOURCES := $(shell sed -e 's://.*$$::' -e '/^[[:space:]]*$$/d' $(HFS_FILELIST))
+ifneq ($(filter -% +%,$(HFS_SOURCES)),)
+  $(error $(HFS_FILELIST) holds options, which this flow does not pass on)
+endif
+ifeq ($(strip $(HFS_SOURCES)),)
+  $(error $(HFS_FILELIST) lists no sources)
+endif
+
+export VERILOG_FILES      = $(addprefix $(HFS_ROOT)/,$(HFS_SOURCES))
+export SDC_FILE           = $(HFS_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# The stock adder map is left empty, so Yosys keeps its own adder mapping.
+#
+# The memory limit is raised from 4,096 to 6,144 bits only for the two CRC
+# row tables, which are 256 x 24 constant ROMs that map to gates.
+
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export ADDER_MAP_FILE        =
+export SYNTH_MEMORY_MAX_BITS = 6144
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+# The register-file macro has one timing view, so the same library is read
+# at both corners.
+
+MACRO_NAME                = fakeregfile_32x46
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/$(MACRO_NAME).lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/$(MACRO_NAME).lib
+export GDS_ALLOW_EMPTY    = fake.*
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.55
+export MACRO_PLACE_HALO   = 2 2
