@@ -315,6 +315,59 @@ pnr: flow-home
 	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),pnr)
 
 # ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+# Each dv/formal/<unit>.sby runs its tasks in $(FORMAL)/<unit>_<task>/. A task
+# passes only on sby's PASS, so FAIL, ERROR, UNKNOWN, TIMEOUT and a missing
+# status all fail, and so does a file without a [tasks] section. Each line
+# names the mode, engine and depth of its task: a k-induction proof states
+# its k, a bounded check its depth in cycles.
+
+FORMAL         := $(BUILD)/formal
+FORMAL_UNITS   := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_JOBS    := 2
+FORMAL_TIMEOUT := 900
+SBY            := sby
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL)
+	@for unit in $(FORMAL_UNITS); do \
+	  echo "formal: $$unit"; \
+	  rm -rf $(FORMAL)/$${unit}_*; \
+	  TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) \
+	    --prefix $(FORMAL)/$$unit dv/formal/$$unit.sby > $(FORMAL)/$$unit.log 2>&1 || true; \
+	done
+	@passed=0; failed=0; \
+	for unit in $(FORMAL_UNITS); do \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' dv/formal/$$unit.sby); \
+	  for task in $${tasks:-untasked}; do \
+	    run=$(FORMAL)/$${unit}_$$task; \
+	    status=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
+	    seconds=$$(cut -d ' ' -f 3 $$run/status 2>/dev/null || true); \
+	    mode=$$(awk '$$1 == "mode" { print $$2 }' $$run/config.sby 2>/dev/null); \
+	    depth=$$(awk '$$1 == "depth" { print $$2 }' $$run/config.sby 2>/dev/null); \
+	    engine=$$(sed -n '/^\[engines\]/{n;p;}' $$run/config.sby 2>/dev/null); \
+	    case "$$mode:$$engine" in \
+	      prove:abc*) kind="proof by $$engine" ;; \
+	      prove:*)    kind="proof by k-induction with k=$$depth, $$engine" ;; \
+	      bmc:*)      kind="bounded check to depth $$depth, $$engine" ;; \
+	      cover:*)    kind="covers within depth $$depth, $$engine" ;; \
+	      *)          kind="no result" ;; \
+	    esac; \
+	    if [ "$$status" = PASS ]; then \
+	      echo "PASS $$unit/$$task: $$kind, $${seconds}s"; passed=$$((passed + 1)); \
+	    else \
+	      echo "FAIL $$unit/$$task: $${status:-no status} ($$kind), see $$run/logfile.txt"; \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Every row of the table is a deliberate bug, applied to its own copy of the
