@@ -1,0 +1,65 @@
+.. ----------------------------------------------------------------------------
+.. known_issues.rst : open issues, missed targets and weaknesses
+.. ----------------------------------------------------------------------------
+
+#######################
+Heifer-SCL known issues
+#######################
+
+1 Open items
+============
+
+The items below are known and not yet closed. Each has its reason. No test of the suite
+is known to fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Standard-cell area above the 0.05 mm² target
+     - ``make synth`` at ``L_MAX`` = 8 reports 0.0568 mm² of standard cells before
+       placement. This target is missed. The flops dominate: the CCE
+       buffer (20,736 bits), the double-buffered code tables, the channel buffer and
+       the partial sums are all in flops, and the flow maps every flop to DFFHQx4. No
+       reduction has been attempted yet.
+   * - Layout not complete
+     - ``make pnr`` is meant to lay the block out at ``L_MAX`` = 2, but the netlist at
+       that size still has about 272,000 cells, because most cells sit outside the
+       lanes (CCE buffer, code tables, channel buffer). That is past the 40,000 cells
+       the flow can route here, so the target stops after synthesis with a failure.
+       Layout unit by unit is not set up yet, and no layout has been run.
+   * - Scheduler proof bounded
+     - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
+       depth of 26 cycles with at most three descriptors. A full proof did not finish.
+   * - CI runs past its half-hour aim
+     - ``make coverage`` rebuilds every bench with coverage and ``make mutants``
+       rebuilds a bench for each of the 30 mutants, so a CI run takes about an hour on
+       8 cores.
+   * - Two mutants waived
+     - m01 and m11 change the reset value of a register that is always loaded before
+       it is read (the CCE buffer's read alignment and the sequencer's decided bits).
+       They were not proved equivalent with eqy. The reasons are in the table.
+   * - Coverage holes
+     - Five line points are not reached: the a-half bypass of ``hfs_llr_mem``, three
+       wait arms of the sequencer that the present issue timing never takes, and one
+       ``else`` of the scheduler's PBCH command. Each is believed unreachable and none
+       is proved so. Verilator 5.052 never counts an ``if`` or ``case`` arm whose
+       statement is a ``return``, so eight such arms are excluded although they run.
+   * - Worst-case timing set
+     - A 32-CCE CORESET holds at most eight independent level-4 DCIs, so the
+       48-hypothesis set in ``timing`` has eight full decodes and 40 that the CRC stops
+       late (after leaf 383 of 512). A set of 48 full decodes cannot be built at the
+       ports.
+   * - RTL simulation in Icarus
+     - Icarus Verilog 13 cannot read the packed-array parameters of
+       ``hfs_polar_tables_pkg``, so the RTL runs in Verilator only. The gate-level
+       check reads the netlist and is not affected.
+   * - Statistical checks
+     - The tests that require no FOUND on noise (``noise_l8``,
+       ``job_corner_noise_l8``) depend on their fixed seeds. A false pass has a
+       probability of about 1e-5 per hypothesis at L = 8 with 32 entries.
+   * - Decode-core bench and reset
+     - The decode-core bench does not reset the core in mid-decode. The top-level
+       tests ``reset_mid`` and ``reset_decode`` do.

@@ -1,0 +1,173 @@
+.. ----------------------------------------------------------------------------
+.. verification.rst : test plan, checks and what was run
+.. ----------------------------------------------------------------------------
+
+############################
+Heifer-SCL verification plan
+############################
+
+1 Approach
+==========
+
+The block has one transaction-level reference model, ``dv/model``, written in C from
+the interface specification alone. It takes a job (mode, list size, budget, RNTI table,
+descriptors and CORESET LLRs) and returns the exact record stream, and it exposes its
+stages (code construction, rate recovery, one decode) for the unit benches. The
+testbenches call it over DPI-C, and expected values come only from it, from py3gpp or
+from hand-written expectations taken from the specification.
+
+The stimulus comes from py3gpp 0.6.0 through NumPy (``dv/scripts``). Committed CORESETs
+live in ``dv/tests/cases`` with their generator. Every bench runs with assertions on,
+fixed seeds, random initial state (``--x-assign unique --x-initial unique`` and
+``+verilator+rand+reset+2``) and a cycle watchdog.
+
+2 Levels
+========
+
+The benches and checks are listed below. All run in ``make test`` unless marked.
+
+=====================  ====================================================================
+Bench or check         Scope
+=====================  ====================================================================
+model checks           model against py3gpp: clean DCIs at every level, both sides of the
+                       puncturing and shortening switch, repetition beyond 3N, nrBCH MIBs,
+                       double precision at L = 1 against ``nrPolarDecode``, noise-only
+                       false alarms, and an independent reading of the search rules
+stimulus check         committed jobs equal their generator, and every truth line is
+                       decoded again with py3gpp
+code-tables check      generated tables and constructor output against py3gpp
+``mem``                memory wrapper, macro and flop variants
+``code``               code constructor against the model, every N from 32 to 512, all
+                       rate-matching modes, PBCH, reset in mid-build
+``rate``               CCE buffer, rate recovery and channel buffer against the model,
+                       every level, full-scale LLRs, overflowing streams, reset
+``core_path``          path unit against its own reference of sections 11.12 and 11.13
+``core``               decode core against the model at L = 1 to 8, N = 32 to 512, node
+                       shortcuts, ties, flagged paths, clean codewords, cycle bound
+``top``, ``top_l2``    the block at ``L_MAX`` = 8 and 2 against the model (section 3)
+``make coverage``      line and branch coverage and the cover points (section 5)
+``make formal``        SymbiYosys proofs (section 6)
+``make mutants``       30 planted faults (section 7)
+``make link``          link-level comparison, outside CI (section 8)
+=====================  ====================================================================
+
+3 Top-level tests
+=================
+
+Every top-level test compares each record beat and TLAST with the model, checks the
+record count, the counters, JOB_DONE and ``irq``, the truth lines of the stimulus, and
+the cycle bounds of the specification while the output is ready. The tests are listed
+below.
+
+========================  =================================================================
+Test                      Purpose
+========================  =================================================================
+``job_blind_l1`` to       blind search at L = 1, 2, 3, 4 and 8 over CORESETs with DCIs at
+``job_blind_lN``          every level, noise-only candidates and wrong-RNTI DCIs
+``job_pbch_l1``, ``_l8``  PBCH from ``nrBCH`` at L = 1 and 8
+``job_corner_*``          ties at the prune, CRC-flagged paths, full-scale LLRs, level 16,
+                          the puncturing and shortening switch at L = 8, one RNTI matching
+                          twice, overlapping candidates, noise at L = 8
+``timing``                worst-case set of 48 hypotheses, every N = 512, L = 8, A = 140
+                          record spacing, and each descriptor as a job of its own
+``job_timing_worst``      the same set as a job file
+``regs``, ``access``      reset values, every access rule of sections 3, 4 and 6.4
+``empty_job``             empty-queue job, then a normal job
+``desc_rules``            duplicates, invalid descriptors sharing keys, budgets 0, 1, H,
+                          48 descriptors and a refused 49th push
+``pbch_rules``            refused PBCH START, short streams giving INVALID, budget ignored
+``start_order``,          START before and during a stream, back-to-back jobs, a second
+``stream_rules``          stream held off, DISCARD, overflow, DISCARD in the TLAST cycle
+``reset_mid``,            reset in mid-job with traffic on all ports, and an APB access and
+``reset_decode``          an input beat in the first cycle after reset
+``backpressure``,         output held for thousands of cycles with records of different
+``holdoff``               sizes behind it, then random ready
+``random_job``,           random jobs back to back, random list sizes, stream gaps and
+``random_list``           backpressure
+``irq_race``              W1C and DESC_PUSH against the cycle a job ends
+``noise_l8``              noise CORESETs at L = 8 with all 32 entries enabled, no FOUND
+========================  =================================================================
+
+4 Assertions
+============
+
+Bound checker modules in ``rtl/checkers`` hold the concurrent assertions and are bound
+in every bench that holds their unit. The invariants of the specification are asserted
+as follows.
+
+- Live paths after the q-th selection are exactly min(2^q, L) (path checker).
+- Every LLR and partial-sum row is written with a reference count of one, derived from
+  the pointer tables (core checker).
+- A FOUND record comes from a path whose mask holds an enabled entry of its list
+  (result builder checker).
+- Each descriptor yields exactly one record, and the job ends only when all are out
+  (scheduler checker).
+
+The handshakes (APB, both streams, hypotheses, code tables, channel buffer ownership,
+decisions, outcomes, record commands) and the FIFOs carry their own assertions.
+
+5 Coverage
+==========
+
+``make coverage`` builds every Verilator bench with line and user coverage, runs the
+tests of ``make test``, merges the data and counts the line points of ``rtl/*.sv``.
+Verilator's line points include every arm of ``if``, ``case`` and ``?:``, so the figure
+covers lines and branches together. Each exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``. The target fails below 90 percent or when a cover point
+is missed.
+
+The cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
+and PBCH decoded, list sizes 1, 2, 3, 4 and 8, puncturing, shortening, repetition and
+repetition beyond 3N, each record status, a shared hypothesis, the budget reached, the
+output held (also inside a record), a refused push and refused STARTs, stream overflow,
+DISCARD, W1C meeting an event, reset in a job, early stop with one and with several
+paths, rate-1 forks and bits, rate-0 nodes and ties at the prune.
+
+6 Formal
+========
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` that hold immediate
+assertions. Every property also exists as concurrent SVA in a bound checker, in the
+unit's own checker or in ``rtl/checkers/hfs_formal_mirror_checker.sv``, and runs in the
+top-level benches. An undecided proof, an error or a time-out fails the target. The
+tasks are listed below.
+
+=========================  ===================================================================
+Unit                       Properties and method
+=========================  ===================================================================
+``hfs_result_fifo``        order kept, nothing lost or duplicated (tracked beat), level and
+                           flags exact, output held under backpressure, nothing taken in
+                           reset; k-induction, k = 20
+``hfs_desc_queue``         count follows pushes and clears, entries hold what was pushed, a
+                           full queue is unchanged by a push; k-induction, k = 4
+``hfs_chan_buffer``        ownership set by ``fill_done`` and cleared by ``release_buf``, reads
+                           return the data written before ``fill_done``; k-induction, k = 4
+``hfs_cce_buffer``         ``s_axis_tready`` rule, LOADED, RECEIVING and CCE_COUNT against a
+                           reference, one STREAM_ERR at beat 433; k-induction, k = 4
+``hfs_regs``               ``pready``, every ``pslverr`` cause, locks, commands, W1C with
+                           the event winning, registered ``irq``; k-induction, k = 6
+``hfs_search_scheduler``   one record per descriptor in order, budget, hypotheses in queue
+                           order and in step for both consumers, take and hold, progress
+                           within 4·count + 8 cycles; bounded check to depth 26 with at most
+                           3 descriptors, because a full proof did not finish in 10 minutes
+=========================  ===================================================================
+
+Each ``.sby`` file also has a cover task that shows its harness reaches the states the
+properties are about.
+
+7 Mutants
+=========
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
+``shuf`` over the unit files, half in control logic. Each is applied to its own copy of
+the tree and run against the test named in its row. A build error or a time-out is not
+counted as a kill. At most two survivors may be waived, each with its reason in the
+table.
+
+8 Link level
+============
+
+``make link`` compares the bit-true model at L = 8 with its double-precision decode
+over AWGN QPSK at three points, 2,000 frames per Es/N0 value, and runs the RTL on 300
+of those frames against the model. It is not part of CI because it takes several
+minutes.
