@@ -24,12 +24,15 @@ is known to fail.
        buffer (20,736 bits), the double-buffered code tables, the channel buffer and
        the partial sums are all in flops, and the flow maps every flop to DFFHQx4. No
        reduction has been attempted yet.
-   * - Layout not complete
+   * - Layout not run
      - ``make pnr`` is meant to lay the block out at ``L_MAX`` = 2, but the netlist at
        that size still has about 272,000 cells, because most cells sit outside the
        lanes (CCE buffer, code tables, channel buffer). That is past the 40,000 cells
        the flow can route here, so the target stops after synthesis with a failure.
-       Layout unit by unit is not set up yet, and no layout has been run.
+       Unit by unit does not help yet either, because the CCE buffer alone is about
+       100,000 cells and the code constructor, partial sums and datapath about 45,000
+       each. No layout has been run, and the gate-level checks of the netlist have not
+       been run.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
