@@ -10,3 +10,4 @@ rtl/checkers/hfs_code_checker.sv
 rtl/checkers/hfs_core_checker.sv
 rtl/checkers/hfs_path_checker.sv
 rtl/checkers/hfs_cover_checker.sv
+rtl/checkers/hfs_bank_checker.sv

@@ -30,6 +30,26 @@ package hfs_pkg;
   localparam int CCE_QUAD_W = 10;
 
   // ==========================================================================
+  // Bank array
+  // ==========================================================================
+  // Sixteen trios of three register-file macros. Rows 0 to 14 hold LLR stages,
+  // rows 15 to 31 the CORESET store, one 16-soft-bit row per trio row.
+
+  localparam int MACRO_ROWS = 32;
+  localparam int MACRO_ROW_W = 5;
+  localparam int MACRO_BITS = 46;
+  localparam int TRIO_MACROS = 3;
+  localparam int TRIO_BITS = TRIO_MACROS * MACRO_BITS;
+  localparam int TRIOS = 16;
+  localparam int TRIO_W = 4;
+  localparam int LLR_ROWS = 15;
+  localparam int LLR_ROW_W = 4;
+  localparam int STORE_BASE_ROW = LLR_ROWS;
+  localparam int STORE_ROWS = CORESET_LLRS / ROW_LLRS;
+  localparam int STORE_ROW_W = 8;
+  localparam int STORE_ROW_BITS = ROW_LLRS * LLR_IN_W;
+
+  // ==========================================================================
   // Code parameters
   // ==========================================================================
 

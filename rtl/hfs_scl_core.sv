@@ -12,6 +12,7 @@ module hfs_scl_core
           hfs_cfg_if.core    cfg,
           hfs_code_if.dst    code,
           hfs_chan_if.reader chan,
+          hfs_bank_if.core   bank,
           hfs_outcome_if.src outcome
 );
 
@@ -145,6 +146,7 @@ module hfs_scl_core
       .chan_raddr_b (chan_raddr_b),
       .chan_rdata_a (chan.rdata_a),
       .chan_rdata_b (chan.rdata_b),
+      .bank         (bank),
       .g_beta       (g_beta),
       .pending      (pending),
       .rate0_push   (rate0_push),

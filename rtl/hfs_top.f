@@ -9,6 +9,8 @@ rtl/hfs_stream_if.sv
 rtl/hfs_desc_if.sv
 rtl/hfs_hyp_if.sv
 rtl/hfs_cce_rd_if.sv
+rtl/hfs_store_if.sv
+rtl/hfs_bank_if.sv
 rtl/hfs_chan_if.sv
 rtl/hfs_code_if.sv
 rtl/hfs_outcome_if.sv
@@ -24,6 +26,8 @@ rtl/hfs_desc_queue.sv
 rtl/hfs_search_scheduler.sv
 rtl/hfs_result_builder.sv
 rtl/hfs_result_fifo.sv
+// Bank array
+rtl/hfs_bank_array.sv
 // Front end
 rtl/hfs_cce_buffer.sv
 rtl/hfs_rate_recovery.sv

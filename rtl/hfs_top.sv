@@ -47,6 +47,8 @@ module hfs_top
   hfs_hyp_if hyp_code ();
   hfs_hyp_if hyp_rate ();
   hfs_cce_rd_if cce_rd ();
+  hfs_store_if store ();
+  hfs_bank_if #(.L_MAX(L_MAX)) bank ();
   hfs_chan_if chan ();
   hfs_code_if code ();
   hfs_outcome_if #(.L_MAX(L_MAX)) outcome ();
@@ -107,7 +109,8 @@ module hfs_top
       .s_axis_tready(s_axis_tready),
       .s_axis_tlast (s_axis_tlast),
       .stream       (stream.buffer),
-      .rd           (cce_rd.buffer)
+      .rd           (cce_rd.buffer),
+      .store        (store.buffer)
   );
 
   hfs_rate_recovery u_rate_recovery (
@@ -122,6 +125,19 @@ module hfs_top
       .clk  (clk),
       .rst_n(rst_n),
       .chan (chan.buffer)
+  );
+
+  // ==========================================================================
+  // LLR banks and CORESET store
+  // ==========================================================================
+
+  hfs_bank_array #(
+      .L_MAX(L_MAX)
+  ) u_bank_array (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bank (bank.array),
+      .store(store.array)
   );
 
   hfs_code_constructor u_code_constructor (
@@ -143,6 +159,7 @@ module hfs_top
       .cfg    (cfg.core),
       .code   (code.dst),
       .chan   (chan.reader),
+      .bank   (bank.core),
       .outcome(outcome.src)
   );
 
