@@ -11,18 +11,22 @@ module hfs_bank_checker
     input logic rst_n,
 
     // Decode core port
-    input logic                              core_re,
-    input logic [LLR_ROW_W-1:0]              core_raddr,
-    input logic [    L_MAX-1:0][1:0]         core_we,
-    input logic [LLR_ROW_W-1:0]              core_waddr,
+    input logic                                                        core_re,
+    input logic [LLR_ROW_W-1:0]                                        core_raddr,
+    input logic [    L_MAX-1:0][         1:0][ROW_LLRS-1:0][LLR_W-1:0] core_rdata,
+    input logic [    L_MAX-1:0][         1:0]                          core_we,
+    input logic [LLR_ROW_W-1:0]                                        core_waddr,
+    input logic [    L_MAX-1:0][ROW_LLRS-1:0][   LLR_W-1:0]            core_wdata,
 
     // Store port
-    input logic                              locked,
-    input logic                              store_we,
-    input logic [STORE_ROW_W-1:0]            store_waddr,
-    input logic                              store_re,
-    input logic [STORE_ROW_W-1:0]            store_raddr,
-    input logic                              store_grant,
+    input logic                                               locked,
+    input logic                                               store_we,
+    input logic [STORE_ROW_W-1:0]                             store_waddr,
+    input logic [   ROW_LLRS-1:0][LLR_IN_W-1:0]               store_wdata,
+    input logic                                               store_re,
+    input logic [STORE_ROW_W-1:0]                             store_raddr,
+    input logic                                               store_grant,
+    input logic [            1:0][ROW_LLRS-1:0][LLR_IN_W-1:0] store_rdata,
 
     // Macro pins
     input logic [TRIOS-1:0]                  macro_re,
@@ -79,6 +83,107 @@ module hfs_bank_checker
                                     : macro_raddr[trio] >= MACRO_ROW_W'(STORE_BASE_ROW)));
   end
 
+  // ==========================================================================
+  // Row contents
+  // ==========================================================================
+  // Shadow rows check every read against the last write that landed. A reset
+  // forgets them, because the macros keep their contents through it.
+
+  typedef logic [ROW_LLRS-1:0][LLR_IN_W-1:0] store_row_t;
+  typedef logic [ROW_LLRS-1:0][LLR_W-1:0] llr_row_t;
+
+  store_row_t                                     store_shadow[STORE_ROWS];
+  logic       [STORE_ROWS-1:0]                    store_known;
+  llr_row_t                                       llr_shadow  [     L_MAX] [2][LLR_ROWS];
+  logic       [     L_MAX-1:0][1:0][LLR_ROWS-1:0] llr_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_known <= '0;
+      llr_known   <= '0;
+    end else begin
+      if (store_we && !locked && (32'(store_waddr) < STORE_ROWS)) begin
+        store_known[store_waddr] <= 1'b1;
+      end
+      for (int lane = 0; lane < L_MAX; lane++) begin
+        for (int half = 0; half < 2; half++) begin
+          if (core_we[lane][half] && locked && (32'(core_waddr) < LLR_ROWS)) begin
+            llr_known[lane][half][core_waddr] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_we && !locked && (32'(store_waddr) < STORE_ROWS)) begin
+      store_shadow[store_waddr] <= store_wdata;
+    end
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      for (int half = 0; half < 2; half++) begin
+        if (core_we[lane][half] && locked && (32'(core_waddr) < LLR_ROWS)) begin
+          llr_shadow[lane][half][core_waddr] <= core_wdata[lane];
+        end
+      end
+    end
+  end
+
+  // Expected data, taken in the read cycle so a write to the same row is
+  // not seen
+  logic                        store_read_q;
+  logic       [      1:0]      store_expect_known_q;
+  store_row_t [      1:0]      store_expect_q;
+  logic                        core_read_q;
+  logic       [L_MAX-1:0][1:0] llr_expect_known_q;
+  llr_row_t   [L_MAX-1:0][1:0] llr_expect_q;
+  logic                        store_match;
+  logic                        core_match;
+
+  always_ff @(posedge clk) begin
+    store_read_q <= rst_n && store_grant;
+    core_read_q  <= rst_n && core_re;
+    for (int row = 0; row < 2; row++) begin
+      store_expect_known_q[row] <= 1'b0;
+      if (32'(store_raddr) + row < STORE_ROWS) begin
+        store_expect_known_q[row] <= store_known[32'(store_raddr)+row];
+        store_expect_q[row]       <= store_shadow[32'(store_raddr)+row];
+      end
+    end
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      for (int half = 0; half < 2; half++) begin
+        llr_expect_known_q[lane][half] <= 1'b0;
+        if (32'(core_raddr) < LLR_ROWS) begin
+          llr_expect_known_q[lane][half] <= llr_known[lane][half][core_raddr];
+          llr_expect_q[lane][half]       <= llr_shadow[lane][half][core_raddr];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    store_match = 1'b1;
+    for (int row = 0; row < 2; row++) begin
+      if (store_expect_known_q[row] && (store_rdata[row] != store_expect_q[row])) begin
+        store_match = 1'b0;
+      end
+    end
+    core_match = 1'b1;
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      for (int half = 0; half < 2; half++) begin
+        if (llr_expect_known_q[lane][half] && (core_rdata[lane][half] != llr_expect_q[lane][half]))
+        begin
+          core_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_store_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) store_read_q |-> store_match);
+
+  a_core_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) core_read_q |-> core_match);
+
 endmodule
 
 bind hfs_bank_array hfs_bank_checker #(
@@ -88,14 +193,18 @@ bind hfs_bank_array hfs_bank_checker #(
     .rst_n      (rst_n),
     .core_re    (bank.re),
     .core_raddr (bank.raddr),
+    .core_rdata (bank.rdata),
     .core_we    (bank.we),
     .core_waddr (bank.waddr),
+    .core_wdata (bank.wdata),
     .locked     (store.locked),
     .store_we   (store.we),
     .store_waddr(store.waddr),
+    .store_wdata(store.wdata),
     .store_re   (store.re),
     .store_raddr(store.raddr),
     .store_grant(store.grant),
+    .store_rdata(store.rdata),
     .macro_re   (macro_re),
     .macro_raddr(macro_raddr),
     .macro_we   (macro_we),
