@@ -199,10 +199,11 @@ module hfs_rate_recovery
   // ==========================================================================
   // Step generator
   // ==========================================================================
-  // One step a cycle reads 16 soft bits for output group t. Repetition visits
-  // the copies of a group in ascending order before moving on, so each group
-  // is written once. k_start is the soft-bit index of lane 0 of the step, and
-  // lanes outside 0 to E-1 take the fill value.
+  // One step reads 16 soft bits for output group t. Repetition visits the
+  // copies of a group in ascending order before moving on, so each group is
+  // written once. k_start is the soft-bit index of lane 0 of the step, and
+  // lanes outside 0 to E-1 take the fill value. A step moves into the fetch
+  // register whenever that register is empty, reads nothing or is granted.
 
   logic    [   GROUP_W-1:0] group;
   offset_t                  k_group;
@@ -218,9 +219,13 @@ module hfs_rate_recovery
   logic                     step_read;
   logic                     copy_last;
   logic                     group_last;
+  logic                     fetch_free;
+  logic                     advance;
 
   assign step_valid = (state == ST_FILL);
   assign fill_start = (state == ST_WAIT) && !chan.full;
+  assign fetch_free = !rd.re || rd.grant;
+  assign advance    = step_valid && fetch_free;
 
   always_comb begin
     // Lanes lane_low to lane_high-1 carry soft bits
@@ -235,7 +240,7 @@ module hfs_rate_recovery
 
     copy_last = (mode != RM_REPETITION) || (k_start + code_len >= offset_t'(e_len));
     group_last = (group == last_group);
-    step_done = step_valid && copy_last && group_last;
+    step_done = advance && copy_last && group_last;
 
     // First soft bit of the next group, clamped at the candidate start
     next_k_group = k_group + offset_t'(ROW_LLRS);
@@ -255,43 +260,86 @@ module hfs_rate_recovery
       k_start    <= (mode == RM_PUNCTURING) ? -punctured : '0;
       address    <= base_quad;
       first_copy <= 1'b1;
-    end else if (step_valid && copy_last) begin
+    end else if (advance && copy_last) begin
       group      <= group + 1'b1;
       k_group    <= next_k_group;
       k_start    <= next_k_group;
       address    <= base_quad + CCE_QUAD_W'(next_read_k >>> 2);
       first_copy <= 1'b1;
-    end else if (step_valid) begin
+    end else if (advance) begin
       k_start    <= k_start + code_len;
       address    <= address + CCE_QUAD_W'(code_quads);
       first_copy <= 1'b0;
     end
   end
 
-  assign rd.re   = step_valid && step_read;
-  assign rd.quad = address;
+  // ==========================================================================
+  // Fetch
+  // ==========================================================================
+  // The request comes from flops and holds until granted. Only this register
+  // and the step generator wait for a grant, because the data of a granted
+  // read lasts one cycle and the stages behind never stall.
+
+  logic                  fetch_valid;
+  logic                  fetch_read;
+  logic [CCE_QUAD_W-1:0] fetch_quad;
+  logic                  fetch_first;
+  logic                  fetch_last;
+  logic                  fetch_final;
+  logic [   GROUP_W-1:0] fetch_group;
+  logic [    SPAN_W-1:0] fetch_low;
+  logic [    SPAN_W-1:0] fetch_high;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_read  <= 1'b0;
+      fetch_quad  <= '0;
+      fetch_first <= 1'b0;
+      fetch_last  <= 1'b0;
+      fetch_final <= 1'b0;
+      fetch_group <= '0;
+      fetch_low   <= '0;
+      fetch_high  <= '0;
+    end else if (fetch_free) begin
+      fetch_valid <= step_valid;
+      fetch_read  <= step_valid && step_read;
+      fetch_quad  <= address;
+      fetch_first <= first_copy;
+      fetch_last  <= copy_last;
+      fetch_final <= group_last;
+      fetch_group <= group;
+      fetch_low   <= step_read ? lane_low : SPAN_W'(ROW_LLRS);
+      fetch_high  <= lane_high;
+    end
+  end
+
+  assign rd.re   = fetch_read;
+  assign rd.quad = fetch_quad;
 
   // ==========================================================================
-  // Lane select
+  // Read and capture
   // ==========================================================================
-  // A step that starts before the candidate reads from its first quad, and
-  // the data moves up by whole quads.
+  // The macro output of a granted read is captured at the end of the read
+  // cycle, and the lane select works from the captured copy.
 
-  logic                read_valid;
-  logic                read_first;
-  logic                read_last;
-  logic                read_final;
-  logic [ GROUP_W-1:0] read_group;
-  logic [  SPAN_W-1:0] read_low;
-  logic [  SPAN_W-1:0] read_high;
-  llr_t                fill_value;
-  llr_t [ROW_LLRS-1:0] lane_value;
+  logic                              read_valid;
+  logic                              capture;
+  logic                              read_first;
+  logic                              read_last;
+  logic                              read_final;
+  logic [ GROUP_W-1:0]               read_group;
+  logic [  SPAN_W-1:0]               read_low;
+  logic [  SPAN_W-1:0]               read_high;
+  logic [ROW_LLRS-1:0][LLR_IN_W-1:0] captured;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid <= 1'b0;
+      capture    <= 1'b0;
     end else begin
-      read_valid <= step_valid;
+      read_valid <= fetch_valid && fetch_free;
+      capture    <= rd.grant;
     end
   end
 
@@ -303,13 +351,61 @@ module hfs_rate_recovery
       read_group <= '0;
       read_low   <= '0;
       read_high  <= '0;
-    end else if (step_valid) begin
-      read_first <= first_copy;
-      read_last  <= copy_last;
-      read_final <= group_last;
-      read_group <= group;
-      read_low   <= step_read ? lane_low : SPAN_W'(ROW_LLRS);
-      read_high  <= lane_high;
+    end else begin
+      read_first <= fetch_first;
+      read_last  <= fetch_last;
+      read_final <= fetch_final;
+      read_group <= fetch_group;
+      read_low   <= fetch_low;
+      read_high  <= fetch_high;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      captured <= rd.data;
+    end
+  end
+
+  // ==========================================================================
+  // Lane select
+  // ==========================================================================
+  // A step that starts before the candidate reads from its first quad, and
+  // the data moves up by whole quads.
+
+  logic                select_valid;
+  logic                select_first;
+  logic                select_last;
+  logic                select_final;
+  logic [ GROUP_W-1:0] select_group;
+  logic [  SPAN_W-1:0] select_low;
+  logic [  SPAN_W-1:0] select_high;
+  llr_t                fill_value;
+  llr_t [ROW_LLRS-1:0] lane_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_valid <= 1'b0;
+    end else begin
+      select_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_first <= 1'b0;
+      select_last  <= 1'b0;
+      select_final <= 1'b0;
+      select_group <= '0;
+      select_low   <= '0;
+      select_high  <= '0;
+    end else if (read_valid) begin
+      select_first <= read_first;
+      select_last  <= read_last;
+      select_final <= read_final;
+      select_group <= read_group;
+      select_low   <= read_low;
+      select_high  <= read_high;
     end
   end
 
@@ -318,10 +414,10 @@ module hfs_rate_recovery
   always_comb begin
     for (int lane = 0; lane < ROW_LLRS; lane++) begin
       int source;
-      source = lane - int'(read_low[SPAN_W-2:2]) * QUAD_LLRS;
+      source = lane - int'(select_low[SPAN_W-2:2]) * QUAD_LLRS;
       lane_value[lane] = fill_value;
-      if (SPAN_W'(lane) >= read_low && SPAN_W'(lane) < read_high && source >= 0) begin
-        lane_value[lane] = llr_t'($signed(rd.data[source[3:0]]));
+      if (SPAN_W'(lane) >= select_low && SPAN_W'(lane) < select_high && source >= 0) begin
+        lane_value[lane] = llr_t'($signed(captured[source[3:0]]));
       end
     end
   end
@@ -343,7 +439,7 @@ module hfs_rate_recovery
       logic [N_LOG2_MAX-1:0] position;
       logic [N_LOG2_MAX-1:0] in_block;
       logic [           4:0] block;
-      position = {read_group, 2'(quad), 2'b00};
+      position = {select_group, 2'(quad), 2'b00};
       block = 5'(position >> block_shift);
       in_block = position & ((N_LOG2_MAX'(1) << block_shift) - 1'b1);
       position = (N_LOG2_MAX'(SUBBLOCK_PATTERN[block[4:3]][block[2:0]]) << block_shift) | in_block;
@@ -370,7 +466,7 @@ module hfs_rate_recovery
     if (!rst_n) begin
       write_valid <= 1'b0;
     end else begin
-      write_valid <= read_valid;
+      write_valid <= select_valid;
     end
   end
 
@@ -379,15 +475,15 @@ module hfs_rate_recovery
       write_first <= 1'b0;
       write_last  <= 1'b0;
       write_final <= 1'b0;
-    end else if (read_valid) begin
-      write_first <= read_first;
-      write_last  <= read_last;
-      write_final <= read_final;
+    end else if (select_valid) begin
+      write_first <= select_first;
+      write_last  <= select_last;
+      write_final <= select_final;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
+    if (select_valid) begin
       write_value   <= lane_value;
       write_row     <= row_of_group;
       write_quarter <= quarter_of_group;

@@ -20,8 +20,22 @@ module hfs_front_checker
     input logic                   take,
     input logic                   hold,
 
-    // CCE buffer reads
-    input logic rd_re,
+    // CCE buffer reads and their capture in rate recovery
+    input logic                                rd_re,
+    input logic [CCE_QUAD_W-1:0]               rd_quad,
+    input logic                                rd_grant,
+    input logic [  ROW_LLRS-1:0][LLR_IN_W-1:0] rd_data,
+    input logic                                capture,
+    input logic [  ROW_LLRS-1:0][LLR_IN_W-1:0] captured,
+
+    // Store port and decode core activity
+    input logic                   store_locked,
+    input logic                   store_we,
+    input logic [STORE_ROW_W-1:0] store_waddr,
+    input logic                   store_re,
+    input logic                   core_re,
+    input logic                   core_we,
+    input logic                   code_valid,
 
     // Hypothesis issue
     input logic hyp_valid,
@@ -78,6 +92,80 @@ module hfs_front_checker
   // The buffer only serves a job that holds it
   a_read_under_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rd_re |-> hold && !loaded);
+
+  // ==========================================================================
+  // Store reads
+  // ==========================================================================
+
+  a_request_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_re && !rd_grant |=> rd_re && $stable(
+      rd_quad
+  ));
+
+  a_grant_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_re);
+
+  a_grant_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |=> capture);
+
+  a_capture_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> $past(rd_grant));
+
+  a_capture_data :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |=> captured == $past(rd_data));
+
+  // ==========================================================================
+  // Store writes
+  // ==========================================================================
+  // A row is open from its low-half beat until its write. Every row of a
+  // stream must be written before a job takes the buffer or reads it.
+
+  localparam int BEAT_W = $clog2(MAX_BEATS + 2);
+
+  logic              accept;
+  logic              stored_beat;
+  logic [BEAT_W-1:0] beat_q;
+  logic              row_open_q;
+
+  assign accept      = s_axis_tvalid && s_axis_tready;
+  assign stored_beat = accept && (beat_q < BEAT_W'(MAX_BEATS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q     <= '0;
+      row_open_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        beat_q <= s_axis_tlast ? '0 : (beat_q > BEAT_W'(MAX_BEATS)) ? beat_q : beat_q + 1'b1;
+      end
+      if (store_we) begin
+        row_open_q <= 1'b0;
+      end else if (stored_beat && !beat_q[0]) begin
+        row_open_q <= 1'b1;
+      end
+    end
+  end
+
+  a_store_locked_by_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) store_locked == hold);
+
+  a_store_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we |-> !loaded && !hold && !code_valid && !core_re && !core_we);
+
+  a_store_write_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we |-> store_waddr < STORE_ROW_W'(STORE_ROWS));
+
+  a_last_row_with_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_beat && s_axis_tlast |-> store_we && (store_waddr == STORE_ROW_W'(beat_q >> 1)));
+
+  a_rows_written_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !row_open_q);
+
+  a_rows_written_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) store_re |-> !row_open_q);
 
   // ==========================================================================
   // Hypothesis issue
@@ -180,6 +268,18 @@ bind hfs_top hfs_front_checker u_front_checker (
     .take          (stream.take),
     .hold          (stream.hold),
     .rd_re         (cce_rd.re),
+    .rd_quad       (cce_rd.quad),
+    .rd_grant      (cce_rd.grant),
+    .rd_data       (cce_rd.data),
+    .capture       (u_rate_recovery.capture),
+    .captured      (u_rate_recovery.captured),
+    .store_locked  (store.locked),
+    .store_we      (store.we),
+    .store_waddr   (store.waddr),
+    .store_re      (store.re),
+    .core_re       (bank.re),
+    .core_we       (|bank.we),
+    .code_valid    (code.valid),
     .hyp_valid     (hyp_rate.valid),
     .hyp_ready     (hyp_rate.ready),
     .hyp           (hyp_rate.hyp),

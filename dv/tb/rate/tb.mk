@@ -11,12 +11,18 @@ rate_SRCS   = \
 	rtl/hfs_stream_if.sv \
 	rtl/hfs_hyp_if.sv \
 	rtl/hfs_cce_rd_if.sv \
+	rtl/hfs_store_if.sv \
+	rtl/hfs_bank_if.sv \
 	rtl/hfs_chan_if.sv \
+	$(MACRO_MODEL) \
 	rtl/hfs_flop_array.sv \
+	rtl/hfs_rf_1r1w.sv \
+	rtl/hfs_bank_array.sv \
 	rtl/hfs_cce_buffer.sv \
 	rtl/hfs_rate_recovery.sv \
 	rtl/hfs_chan_buffer.sv \
 	rtl/checkers/hfs_front_checker.sv \
+	rtl/checkers/hfs_bank_checker.sv \
 	$(MODEL_DPI_PKG) \
 	dv/tb/rate/tb_rate.sv
 rate_CSRCS  = $(MODEL_DPI_SRCS)

@@ -16,6 +16,7 @@ module tb_rate;
   localparam int MAX_REPORTS = 10;
   localparam int RANDOM_CORESETS = 100;
   localparam int AGG_LEVELS[5] = '{1, 2, 4, 8, 16};
+  localparam int CORE_LOADS[4] = '{0, 30, 60, 85};
   localparam string MODE_NAMES[3] = '{"repetition", "puncturing", "shortening"};
 
   typedef struct {
@@ -46,6 +47,8 @@ module tb_rate;
   hfs_stream_if stream ();
   hfs_hyp_if hyp_rate ();
   hfs_cce_rd_if cce_rd ();
+  hfs_store_if store ();
+  hfs_bank_if #(.L_MAX(L_LIMIT)) bank ();
   hfs_chan_if chan ();
 
   initial begin
@@ -61,7 +64,17 @@ module tb_rate;
       .s_axis_tready(s_axis_tready),
       .s_axis_tlast (s_axis_tlast),
       .stream       (stream.buffer),
-      .rd           (cce_rd.buffer)
+      .rd           (cce_rd.buffer),
+      .store        (store.buffer)
+  );
+
+  hfs_bank_array #(
+      .L_MAX(L_LIMIT)
+  ) u_bank_array (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bank (bank.array),
+      .store(store.array)
   );
 
   hfs_rate_recovery u_rate_recovery (
@@ -92,6 +105,18 @@ module tb_rate;
       .take          (stream.take),
       .hold          (stream.hold),
       .rd_re         (cce_rd.re),
+      .rd_quad       (cce_rd.quad),
+      .rd_grant      (cce_rd.grant),
+      .rd_data       (cce_rd.data),
+      .capture       (u_rate_recovery.capture),
+      .captured      (u_rate_recovery.captured),
+      .store_locked  (store.locked),
+      .store_we      (store.we),
+      .store_waddr   (store.waddr),
+      .store_re      (store.re),
+      .core_re       (bank.re),
+      .core_we       (|bank.we),
+      .code_valid    (1'b0),
       .hyp_valid     (hyp_rate.valid),
       .hyp_ready     (hyp_rate.ready),
       .hyp           (hyp_rate.hyp),
@@ -103,6 +128,38 @@ module tb_rate;
       .chan_re       (chan.re),
       .chan_release  (chan.release_buf)
   );
+
+  // ==========================================================================
+  // Decode core traffic
+  // ==========================================================================
+  // While a job holds the buffer, the core port reads and writes LLR rows at
+  // random, so store reads are denied at random and LLR writes meet the
+  // store in the same macros. The port is driven after the other inputs have
+  // settled, so it sees the hold of the coming edge.
+
+  int core_read_percent;
+  int core_write_percent;
+
+  initial
+    forever begin
+      @(negedge clk);
+      #2;
+      bank.re    = 1'b0;
+      bank.raddr = LLR_ROW_W'($urandom_range(LLR_ROWS - 1));
+      bank.we    = '0;
+      bank.waddr = LLR_ROW_W'($urandom_range(LLR_ROWS - 1));
+      for (int lane = 0; lane < L_LIMIT; lane++) begin
+        for (int llr = 0; llr < ROW_LLRS; llr++) begin
+          bank.wdata[lane][llr] = LLR_W'($urandom());
+        end
+      end
+      if (rst_n && stream.hold) begin
+        bank.re = ($urandom_range(99) < core_read_percent);
+        if ($urandom_range(99) < core_write_percent) begin
+          bank.we = (2 * L_LIMIT)'($urandom());
+        end
+      end
+    end
 
   // ==========================================================================
   // Results
@@ -129,6 +186,7 @@ module tb_rate;
   int          profile_seen       [string];
   int          long_fills;
   int          overflow_streams;
+  int          mid_row_streams;
   int          discards;
   int          overlapped_streams;
 
@@ -140,11 +198,16 @@ module tb_rate;
 
   int unsigned cycle;
   int unsigned accept_cycle       [$];
+  int unsigned accept_denied      [$];
   int          accept_e_len       [$];
   int unsigned free_since;
+  int unsigned free_denied;
   bit          full_before;
   int          error_pulses;
   int          fill_cycles        [int]    [$];
+  int unsigned granted_reads;
+  int unsigned denied_reads;
+  int unsigned last_row_reads;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -155,29 +218,46 @@ module tb_rate;
       if (!rst_n) begin
         check(!s_axis_tready, "s_axis_tready high in reset");
         accept_cycle.delete();
+        accept_denied.delete();
         accept_e_len.delete();
         full_before = 1'b0;
         free_since  = cycle;
+        free_denied = denied_reads;
       end else begin
-        if (full_before && !chan.full) free_since = cycle;
+        if (full_before && !chan.full) begin
+          free_since  = cycle;
+          free_denied = denied_reads;
+        end
         full_before = chan.full;
         if (stream.stream_error) error_pulses++;
         if (hyp_rate.valid && hyp_rate.ready) begin
           accept_cycle.push_back(cycle);
+          accept_denied.push_back(denied_reads);
           accept_e_len.push_back(int'(hyp_rate.hyp.e_len));
         end
+
+        // Fill time without the cycles the core port took
         if (chan.fill_done) begin
           if (accept_cycle.size() == 0) begin
             check(1'b0, "fill_done without an accepted hypothesis");
           end else begin
             int unsigned start;
+            int unsigned start_denied;
             int          e_len;
-            start = accept_cycle.pop_front();
-            e_len = accept_e_len.pop_front();
-            if (free_since > start) start = free_since;
-            fill_cycles[e_len].push_back(cycle - start);
+            start        = accept_cycle.pop_front();
+            start_denied = accept_denied.pop_front();
+            e_len        = accept_e_len.pop_front();
+            if (free_since > start) begin
+              start        = free_since;
+              start_denied = free_denied;
+            end
+            fill_cycles[e_len].push_back(cycle - start - (denied_reads - start_denied));
           end
         end
+
+        if (store.re && store.grant) granted_reads++;
+        if (store.re && !store.grant) denied_reads++;
+        if (store.grant && int'(store.raddr) >= STORE_ROWS - 2) last_row_reads++;
       end
     end
 
@@ -289,6 +369,7 @@ module tb_rate;
     check(error_pulses - errors_before == ((beats > MAX_BEATS) ? 1 : 0), $sformatf(
           "%0d stream_error pulses for %0d beats", error_pulses - errors_before, beats));
     if (beats > MAX_BEATS) overflow_streams++;
+    if (beats <= MAX_BEATS && beats % 2 != 0) mid_row_streams++;
   endtask
 
   task automatic discard_coreset();
@@ -544,6 +625,8 @@ module tb_rate;
     discard_coreset();
     send_coreset(coresets[0], 10);
     foreach (coresets[index]) begin
+      core_read_percent  = (index % 2 != 0) ? 50 : 0;
+      core_write_percent = (index % 2 != 0) ? 30 : 0;
       fork
         begin
           take_buffer();
@@ -560,13 +643,22 @@ module tb_rate;
       hfs_model_free(coresets[index].handle);
     end
 
-    // A short stream, one whose last beat is the first dropped one, and a
-    // long one
+    // A short stream, one that ends in the middle of a store row, one whose
+    // last beat is the first dropped one, and a long one
     begin
       coreset_t coreset;
       coreset = make_coreset(LLRS_PER_CCE - 1, "uniform");
       send_coreset(coreset, 30);
       take_buffer();
+      end_job();
+      hfs_model_free(coreset.handle);
+      coreset = make_coreset(3 * LLRS_PER_CCE, "extreme");
+      send_coreset(coreset, 30);
+      take_buffer();
+      candidates.delete();
+      candidates.push_back(pdcch_candidate(2, 3, 40));
+      candidates[0].first_cce = 1;
+      run_job(coreset, candidates, 0, 0);
       end_job();
       hfs_model_free(coreset.handle);
       coreset = make_coreset(CORESET_LLRS + LLRS_PER_BEAT, "uniform");
@@ -608,7 +700,9 @@ module tb_rate;
         send_coreset(coreset, $urandom_range(50));
       end
 
-      count = 3 + $urandom_range(9);
+      core_read_percent  = CORE_LOADS[$urandom_range($size(CORE_LOADS) - 1)];
+      core_write_percent = $urandom_range(50);
+      count              = 3 + $urandom_range(9);
       for (int index = 0; index < count; index++) begin
         candidates.push_back(random_candidate(coreset.cce_count));
       end
@@ -646,6 +740,8 @@ module tb_rate;
     coreset_t   coreset;
     candidate_t candidates[$];
 
+    core_read_percent  = 50;
+    core_write_percent = 30;
     for (int round = 0; round < 3; round++) begin
       coreset = make_coreset(CORESET_LLRS, "uniform");
       if (round == 0) begin
@@ -768,8 +864,10 @@ module tb_rate;
     foreach (profile_seen[profile]) begin
       $display("CORESETs of %s LLRs: %0d", profile, profile_seen[profile]);
     end
-    $display("streams past 32 CCEs %0d, discards %0d, overlapped streams %0d", overflow_streams,
-             discards, overlapped_streams);
+    $display("streams past 32 CCEs %0d, ending in a row %0d, discards %0d, overlapped streams %0d",
+             overflow_streams, mid_row_streams, discards, overlapped_streams);
+    $display("store reads granted %0d, denied %0d, reaching the last row %0d", granted_reads,
+             denied_reads, last_row_reads);
 
     if (test == "reset") return;
     foreach (AGG_LEVELS[index]) begin
@@ -785,6 +883,9 @@ module tb_rate;
     check(profile_seen.exists("negative") && profile_seen.exists("positive"),
           "no full-scale CORESET");
     check(overflow_streams != 0, "no stream past 32 CCEs");
+    check(mid_row_streams != 0, "no stream ending in the middle of a row");
+    check(denied_reads != 0, "no store read denied");
+    check(last_row_reads != 0, "no read of the last store row");
   endtask
 
   initial begin
