@@ -37,6 +37,17 @@ module hfs_cover_checker
     input logic                  discard,
     input logic [DESC_IDX_W-1:0] queue_count,
 
+    // Input stream, store port and core reads
+    input logic                   s_axis_tvalid,
+    input logic                   s_axis_tready,
+    input logic                   s_axis_tlast,
+    input logic                   store_we,
+    input logic                   store_re,
+    input logic                   store_grant,
+    input logic [STORE_ROW_W-1:0] store_raddr,
+    input logic                   core_re,
+    input logic                   chan_full,
+
     // Hypothesis issue
     input logic                   hyp_valid,
     input logic                   hyp_ready,
@@ -341,6 +352,46 @@ module hfs_cover_checker
   cover property (@(posedge clk) !rst_n && busy && hold);
 
   // ==========================================================================
+  // CORESET store
+  // ==========================================================================
+  // A decode runs from the cycle its tables and channel LLRs are both ready
+  // until it releases the tables.
+
+  logic odd_beat_q;
+  logic decoding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      odd_beat_q <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      odd_beat_q <= !odd_beat_q && !s_axis_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoding_q <= 1'b0;
+    end else if (code_valid && code_done) begin
+      decoding_q <= 1'b0;
+    end else if (code_valid && chan_full) begin
+      decoding_q <= 1'b1;
+    end
+  end
+
+  c_store_read_denied :
+  cover property (@(posedge clk) disable iff (!rst_n) store_re && core_re);
+
+  c_store_read_in_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) store_grant && decoding_q);
+
+  c_stream_ends_mid_row :
+  cover property (@(posedge clk) disable iff (!rst_n) store_we && s_axis_tlast && !odd_beat_q);
+
+  c_store_last_row_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      store_grant && (32'(store_raddr) >= STORE_ROWS - 2));
+
+  // ==========================================================================
   // Decode core
   // ==========================================================================
 
@@ -399,6 +450,15 @@ bind hfs_top hfs_cover_checker #(
     .stream_error   (stream.stream_error),
     .discard        (stream.discard),
     .queue_count    (desc.count),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tlast   (s_axis_tlast),
+    .store_we       (store.we),
+    .store_re       (store.re),
+    .store_grant    (store.grant),
+    .store_raddr    (store.raddr),
+    .core_re        (bank.re),
+    .chan_full      (chan.full),
     .hyp_valid      (hyp_code.valid),
     .hyp_ready      (hyp_code.ready),
     .hyp_pbch       (hyp_code.hyp.pbch),

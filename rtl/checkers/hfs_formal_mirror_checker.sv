@@ -50,7 +50,15 @@ module hfs_formal_mirror_checker
     input logic                                 hold,
     input logic                                 rd_re,
     input logic [ CCE_QUAD_W-1:0]               rd_quad,
+    input logic                                 rd_grant,
     input logic [   ROW_LLRS-1:0][LLR_IN_W-1:0] rd_data,
+    input logic                                 store_locked,
+    input logic                                 store_we,
+    input logic [STORE_ROW_W-1:0]               store_waddr,
+    input logic [   ROW_LLRS-1:0][LLR_IN_W-1:0] store_wdata,
+    input logic                                 store_re,
+    input logic [STORE_ROW_W-1:0]               store_raddr,
+    input logic                                 core_re,
 
     // Channel buffer
     input logic [CHAN_GROUPS-1:0]                            chan_we,
@@ -306,14 +314,52 @@ module hfs_formal_mirror_checker
   assert property (@(posedge clk) disable iff (!rst_n) stream_error == error_expected_q);
 
   // ==========================================================================
+  // CCE buffer store port
+  // ==========================================================================
+  // A row is written with the beat that completes it or ends the stream, and
+  // a read takes the port only inside the store.
+
+  logic stored_beat;
+  logic beyond_store;
+
+  assign stored_beat  = accept && (beats_q < BEAT_W'(MAX_BEATS));
+  assign beyond_store = 32'(rd_quad) >= CCE_QUADS;
+
+  a_cce_store_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) store_locked == hold);
+
+  a_cce_row_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we == (stored_beat && (beats_q[0] || s_axis_tlast)));
+
+  a_cce_row_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we |-> 32'(store_waddr) == 32'(beats_q >> 1));
+
+  a_cce_row_padding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we && !beats_q[0] |-> store_wdata[ROW_LLRS-1:ROW_LLRS/2] == '0);
+
+  a_cce_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (store_re == (rd_re && !beyond_store))
+      && (!store_re || (32'(store_raddr) == 32'(rd_quad >> 2))));
+
+  a_cce_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant == (rd_re && (!core_re || beyond_store)));
+
+  // ==========================================================================
   // CCE buffer contents
   // ==========================================================================
-  // Beat b stores quads 2b and 2b+1 while b is below 432. A read returns four
-  // quads from rd_quad on, with quads past the buffer reading zero.
+  // Beat b stores quads 2b and 2b+1 while b is below 432, and a last beat of
+  // even index clears quads 2b+2 and 2b+3. A granted read returns four quads
+  // from rd_quad on in the next cycle, with quads past the buffer reading
+  // zero.
 
   logic [ CCE_QUADS-1:0] stored_valid_q;
   logic [ QUAD_IN_W-1:0] stored_shadow_q[CCE_QUADS];
-  logic                  rd_re_q;
+  logic                  rd_grant_q;
   logic [CCE_QUAD_W-1:0] rd_quad_q;
   logic                  rd_match;
   logic [  CCE_QUAD_W:0] rd_position;
@@ -321,19 +367,27 @@ module hfs_formal_mirror_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stored_valid_q <= '0;
-    end else if (accept && (beats_q < BEAT_W'(MAX_BEATS))) begin
+    end else if (stored_beat) begin
       stored_valid_q[2*beats_q]   <= 1'b1;
       stored_valid_q[2*beats_q+1] <= 1'b1;
+      if (s_axis_tlast && !beats_q[0]) begin
+        stored_valid_q[2*beats_q+2] <= 1'b1;
+        stored_valid_q[2*beats_q+3] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && accept && (beats_q < BEAT_W'(MAX_BEATS))) begin
+    if (rst_n && stored_beat) begin
       stored_shadow_q[2*beats_q]   <= s_axis_tdata[QUAD_IN_W-1:0];
       stored_shadow_q[2*beats_q+1] <= s_axis_tdata[2*QUAD_IN_W-1:QUAD_IN_W];
+      if (s_axis_tlast && !beats_q[0]) begin
+        stored_shadow_q[2*beats_q+2] <= '0;
+        stored_shadow_q[2*beats_q+3] <= '0;
+      end
     end
-    rd_re_q   <= rst_n && rd_re;
-    rd_quad_q <= rd_quad;
+    rd_grant_q <= rst_n && rd_grant;
+    rd_quad_q  <= rd_quad;
   end
 
   always_comb begin
@@ -353,7 +407,7 @@ module hfs_formal_mirror_checker
   end
 
   a_cce_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_re_q |-> rd_match);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant_q |-> rd_match);
 
   // ==========================================================================
   // Channel buffer
@@ -638,7 +692,15 @@ bind hfs_top hfs_formal_mirror_checker #(
     .hold            (stream.hold),
     .rd_re           (cce_rd.re),
     .rd_quad         (cce_rd.quad),
+    .rd_grant        (cce_rd.grant),
     .rd_data         (cce_rd.data),
+    .store_locked    (store.locked),
+    .store_we        (store.we),
+    .store_waddr     (store.waddr),
+    .store_wdata     (store.wdata),
+    .store_re        (store.re),
+    .store_raddr     (store.raddr),
+    .core_re         (bank.re),
     .chan_we         (chan.we),
     .chan_wrow       (chan.wrow),
     .chan_wquarter   (chan.wquarter),
