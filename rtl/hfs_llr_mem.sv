@@ -1,73 +1,31 @@
 // ----------------------------------------------------------------------------
-// hfs_llr_mem.sv : one lane's LLR bank, macros and small stages
+// hfs_llr_mem.sv : one lane's small stages and bank read selection
 // ----------------------------------------------------------------------------
 
 module hfs_llr_mem
   import hfs_pkg::*;
-#(
-    parameter  int HALF_ROWS = 15,
-    localparam int ROW_W     = $clog2(HALF_ROWS)
-) (
+(
     input logic clk,
-
-    // Read request in the issue cycle
-    input logic             rd_en,
-    input logic [ROW_W-1:0] rd_row,
 
     // Read data in the execute cycle
     input  logic                           src_flops,
     input  logic [ STAGE_W-1:0]            src_stage,
+    input  logic [ROW_LLRS-1:0][LLR_W-1:0] macro_a,
+    input  logic [ROW_LLRS-1:0][LLR_W-1:0] macro_b,
     input  logic                           bypass_a,
     input  logic                           bypass_b,
     input  logic [ROW_LLRS-1:0][LLR_W-1:0] last_row,
+    input  logic                           late_a,
+    input  logic                           late_b,
+    input  logic [ROW_LLRS-1:0][LLR_W-1:0] late_row,
     output logic [ROW_LLRS-1:0][LLR_W-1:0] data_a,
     output logic [ROW_LLRS-1:0][LLR_W-1:0] data_b,
 
-    // Write in the execute cycle
-    input logic                           we_macro,
-    input logic                           we_half_b,
-    input logic [   ROW_W-1:0]            wr_row,
+    // Flop stage write in the execute cycle
     input logic                           we_flops,
     input logic [ STAGE_W-1:0]            wr_stage,
     input logic [ROW_LLRS-1:0][LLR_W-1:0] wr_data
 );
-
-  localparam int ROW_BITS = ROW_LLRS * LLR_W;
-
-  // ==========================================================================
-  // Stages 5 and up: a-half and b-half macros
-  // ==========================================================================
-
-  logic [ROW_BITS-1:0] macro_a;
-  logic [ROW_BITS-1:0] macro_b;
-
-  hfs_rf_1r1w #(
-      .WIDTH    (ROW_BITS),
-      .DEPTH    (HALF_ROWS),
-      .USE_MACRO(1'b1)
-  ) u_half_a (
-      .clk  (clk),
-      .we   (we_macro && !we_half_b),
-      .waddr(wr_row),
-      .wdata(wr_data),
-      .re   (rd_en),
-      .raddr(rd_row),
-      .rdata(macro_a)
-  );
-
-  hfs_rf_1r1w #(
-      .WIDTH    (ROW_BITS),
-      .DEPTH    (HALF_ROWS),
-      .USE_MACRO(1'b1)
-  ) u_half_b (
-      .clk  (clk),
-      .we   (we_macro && we_half_b),
-      .waddr(wr_row),
-      .wdata(wr_data),
-      .re   (rd_en),
-      .raddr(rd_row),
-      .rdata(macro_b)
-  );
 
   // ==========================================================================
   // Stages 4 to 1 in flops
@@ -122,15 +80,23 @@ module hfs_llr_mem
     endcase
   end
 
-  // A macro read of the row written in the same cycle returns the old data,
-  // so the row is taken from the result register instead.
+  // The macro returns the old row when the read was issued while the row was
+  // still in the result register (bypass) or on its way into the macro
+  // (late), and the newer source wins. Both sources are flops, so they are
+  // picked ahead of the macro mux to keep the macro path at one mux level.
+  logic [ROW_LLRS-1:0][LLR_W-1:0] held_a;
+  logic [ROW_LLRS-1:0][LLR_W-1:0] held_b;
+
+  assign held_a = bypass_a ? last_row : late_row;
+  assign held_b = bypass_b ? last_row : late_row;
+
   always_comb begin
     if (src_flops) begin
       data_a = flops_a;
       data_b = flops_b;
     end else begin
-      data_a = bypass_a ? last_row : macro_a;
-      data_b = bypass_b ? last_row : macro_b;
+      data_a = (bypass_a || late_a) ? held_a : macro_a;
+      data_b = (bypass_b || late_b) ? held_b : macro_b;
     end
   end
 

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hfs_sc_datapath.sv : LLR banks, f/g elements and node results
+// hfs_sc_datapath.sv : bank port, f/g elements and node results
 // ----------------------------------------------------------------------------
 
 module hfs_sc_datapath
@@ -40,6 +40,9 @@ module hfs_sc_datapath
     output logic [CHAN_ROW_W-1:0]            chan_raddr_b,
     input  logic [  ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_a,
     input  logic [  ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b,
+
+    // LLR banks in the bank array
+    hfs_bank_if.core bank,
 
     // Partial sums for g
     input logic [L_MAX-1:0][PE_COUNT-1:0] g_beta,
@@ -150,12 +153,16 @@ module hfs_sc_datapath
   logic [  L_MAX-1:0][LANE_W-1:0] exec_select;
   logic [  L_MAX-1:0]             exec_bypass_a;
   logic [  L_MAX-1:0]             exec_bypass_b;
+  logic [  L_MAX-1:0]             exec_late_a;
+  logic [  L_MAX-1:0]             exec_late_b;
+  logic [  L_MAX-1:0][       1:0] late_we;
+  logic [  ROW_W-1:0]             late_row;
 
   logic                           hit_a;
   logic                           hit_b;
 
-  // The macro write of the executing row lands at this edge, so a read of the
-  // same row issued now needs the bypass.
+  // The executing row reaches the macro only in the next cycle, so a read of
+  // the same row issued now takes it from the result register.
   assign hit_a = exec_valid && exec_macro_out && !exec_half_b && (exec_write_row == read_row);
   assign hit_b = exec_valid && exec_macro_out && exec_half_b && (exec_write_row == read_row);
 
@@ -184,36 +191,75 @@ module hfs_sc_datapath
         exec_select[lane]   <= llr_pointer[lane][in_stage];
         exec_bypass_a[lane] <= in_macro && hit_a && live[lane];
         exec_bypass_b[lane] <= in_macro && hit_b && live[lane];
+        exec_late_a[lane]   <= in_macro && late_we[lane][0] && (late_row == read_row);
+        exec_late_b[lane]   <= in_macro && late_we[lane][1] && (late_row == read_row);
       end
     end
   end
 
   // ==========================================================================
-  // Banks
+  // Late macro write
   // ==========================================================================
+  // A macro row is written one cycle after its execute cycle, from the result
+  // register, because f/g straight into the bank array's write mux does not
+  // meet the clock. The macro returns the old row to a read issued in that
+  // cycle, so the row is also kept one more cycle for the late bypass.
+
+  row_t [L_MAX-1:0] result;
+  row_t [L_MAX-1:0] late_copy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_we <= '0;
+    end else begin
+      for (int lane = 0; lane < L_MAX; lane++) begin
+        late_we[lane][0] <= exec_valid && exec_macro_out && !exec_half_b && live[lane];
+        late_we[lane][1] <= exec_valid && exec_macro_out && exec_half_b && live[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_valid) begin
+      late_row <= exec_write_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|late_we) begin
+      late_copy <= result;
+    end
+  end
+
+  // ==========================================================================
+  // Bank port
+  // ==========================================================================
+
+  assign bank.re    = issue_valid && in_macro;
+  assign bank.raddr = LLR_ROW_W'(read_row);
+  assign bank.we    = late_we;
+  assign bank.waddr = LLR_ROW_W'(late_row);
+  assign bank.wdata = result;
 
   row_t [L_MAX-1:0] bank_a;
   row_t [L_MAX-1:0] bank_b;
-  row_t [L_MAX-1:0] result;
   row_t [L_MAX-1:0] pe_out;
 
   for (genvar lane = 0; lane < L_MAX; lane++) begin : g_bank
-    hfs_llr_mem #(
-        .HALF_ROWS(HALF_ROWS)
-    ) u_llr_mem (
+    hfs_llr_mem u_llr_mem (
         .clk      (clk),
-        .rd_en    (issue_valid && in_macro),
-        .rd_row   (read_row),
         .src_flops(exec_flops_in),
         .src_stage(exec_in_stage),
+        .macro_a  (bank.rdata[lane][0]),
+        .macro_b  (bank.rdata[lane][1]),
         .bypass_a (exec_bypass_a[lane]),
         .bypass_b (exec_bypass_b[lane]),
         .last_row (result[lane]),
+        .late_a   (exec_late_a[lane]),
+        .late_b   (exec_late_b[lane]),
+        .late_row (late_copy[lane]),
         .data_a   (bank_a[lane]),
         .data_b   (bank_b[lane]),
-        .we_macro (exec_valid && exec_macro_out && live[lane]),
-        .we_half_b(exec_half_b),
-        .wr_row   (exec_write_row),
         .we_flops (exec_valid && exec_flops_out && live[lane]),
         .wr_stage (exec_stage),
         .wr_data  (pe_out[lane])
