@@ -22,8 +22,20 @@ module hfs_core_checker
     input logic               exec_macro_out,
     input logic               exec_flops_out,
     input logic [STAGE_W-1:0] exec_stage,
+    input logic               remap_valid,
+    input logic               start,
     input logic               combine_valid,
     input logic [STAGE_W-1:0] combine_top,
+
+    // Bank port and read bypasses
+    input logic                      bank_re,
+    input logic [LLR_ROW_W-1:0]      bank_raddr,
+    input logic [    L_MAX-1:0][1:0] bank_we,
+    input logic [LLR_ROW_W-1:0]      bank_waddr,
+    input logic [    L_MAX-1:0]      exec_bypass_a,
+    input logic [    L_MAX-1:0]      exec_bypass_b,
+    input logic [    L_MAX-1:0]      exec_late_a,
+    input logic [    L_MAX-1:0]      exec_late_b,
 
     // Decide port
     input logic                                 decide_valid,
@@ -64,44 +76,130 @@ module hfs_core_checker
   // The count of a (bank, stage, kind) is the number of live lanes whose
   // pointer selects that bank.
 
-  function automatic int llr_count(input int bank, input int stage);
+  function automatic int llr_count(input int owner, input int stage);
     int count = 0;
     for (int lane = 0; lane < L_MAX; lane++) begin
-      if (live[lane] && (int'(llr_pointer[lane][stage]) == bank)) begin
+      if (live[lane] && (int'(llr_pointer[lane][stage]) == owner)) begin
         count++;
       end
     end
     return count;
   endfunction
 
-  function automatic int psum_count(input int bank, input int stage);
+  function automatic logic [L_MAX-1:0][LANE_W-1:0] column(input logic [STAGE_W-1:0] stage);
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      column[lane] = llr_pointer[lane][stage];
+    end
+  endfunction
+
+  function automatic int psum_count(input int owner, input int stage);
     int count = 0;
     for (int lane = 0; lane < L_MAX; lane++) begin
-      if (live[lane] && (int'(psum_pointer[lane][stage]) == bank)) begin
+      if (live[lane] && (int'(psum_pointer[lane][stage]) == owner)) begin
         count++;
       end
     end
     return count;
   endfunction
 
-  // LLR rows land at the end of the execute cycle, with the pointers of the
-  // written stage already moved at issue.
-  for (genvar bank = 0; bank < L_MAX; bank++) begin : g_llr_rows
+  // Flop stages are written in the execute cycle and macro rows one cycle
+  // later, both with the pointers of the written stage moved at issue.
+  logic                           late_seen;
+  logic [STAGE_W-1:0]             late_stage;
+  logic [  L_MAX-1:0]             late_live;
+  logic [  L_MAX-1:0][LANE_W-1:0] late_pointer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_seen <= 1'b0;
+    end else begin
+      late_seen <= exec_valid && exec_macro_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_stage <= exec_stage;
+    late_live  <= live;
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      late_pointer[lane] <= llr_pointer[lane][exec_stage];
+    end
+  end
+
+  for (genvar owner = 0; owner < L_MAX; owner++) begin : g_llr_rows
     a_llr_write_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
-        exec_valid && (exec_macro_out || exec_flops_out) && live[bank]
-        |-> llr_count(
-        bank, int'(exec_stage)
-    ) == 1)
+        (|bank_we[owner]) |-> late_seen && (llr_count(
+        owner, int'(late_stage)
+    ) == 1))
     else
       $error(
           "LLR stage %0d of bank %0d written with %0d references",
-          exec_stage,
-          bank,
+          late_stage,
+          owner,
           llr_count(
-              bank, int'(exec_stage)
+              owner, int'(late_stage)
           )
       );
+
+    a_flop_write_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        exec_valid && exec_flops_out && live[owner] |-> llr_count(
+        owner, int'(exec_stage)
+    ) == 1)
+    else
+      $error(
+          "LLR stage %0d of lane %0d written with %0d references",
+          exec_stage,
+          owner,
+          llr_count(
+              owner, int'(exec_stage)
+          )
+      );
+  end
+
+  // Nothing may move a lane or a pointer of the written stage between the
+  // execute cycle and the macro write, or the row could land in a shared bank.
+  // A rate-0 left child issues the right g of the same stage in that cycle,
+  // but its pointer move finds every pointer already at its own bank.
+  a_late_write_no_remap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_valid && exec_macro_out |-> !remap_valid && !start);
+
+  a_late_write_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late_seen |-> (live == late_live) && (late_pointer == column(
+      late_stage
+  )));
+
+  // The late bypass is taken exactly when a read issued in the write cycle
+  // hits the written row in the same half, and never with the other bypass.
+  logic [L_MAX-1:0][1:0] late_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_hit <= '0;
+    end else begin
+      for (int lane = 0; lane < L_MAX; lane++) begin
+        for (int half = 0; half < 2; half++) begin
+          late_hit[lane][half] <= bank_re && bank_we[lane][half] && (bank_raddr == bank_waddr);
+        end
+      end
+    end
+  end
+
+  for (genvar owner = 0; owner < L_MAX; owner++) begin : g_late_bypass
+    a_late_bypass_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (exec_valid && exec_late_a[owner]) == late_hit[owner][0]);
+
+    a_late_bypass_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (exec_valid && exec_late_b[owner]) == late_hit[owner][1]);
+
+    a_one_bypass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        exec_valid |-> !(exec_bypass_a[owner] && exec_late_a[owner])
+                    && !(exec_bypass_b[owner] && exec_late_b[owner]));
   end
 
   // Partial sums and their pointers change at the same edge, so the count is
@@ -120,20 +218,20 @@ module hfs_core_checker
     end
   end
 
-  for (genvar bank = 0; bank < L_MAX; bank++) begin : g_psum_rows
+  for (genvar owner = 0; owner < L_MAX; owner++) begin : g_psum_rows
     a_psum_write_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
-        combine_seen && combine_lanes[bank]
+        combine_seen && combine_lanes[owner]
         |-> psum_count(
-        bank, int'(combine_stage_seen)
+        owner, int'(combine_stage_seen)
     ) == 1)
     else
       $error(
           "partial sums of stage %0d in bank %0d written with %0d references",
           combine_stage_seen,
-          bank,
+          owner,
           psum_count(
-              bank, int'(combine_stage_seen)
+              owner, int'(combine_stage_seen)
           )
       );
   end
@@ -277,8 +375,18 @@ bind hfs_scl_core hfs_core_checker #(
     .exec_macro_out(u_datapath.exec_macro_out),
     .exec_flops_out(u_datapath.exec_flops_out),
     .exec_stage    (u_datapath.exec_stage),
+    .remap_valid   (remap_valid),
+    .start         (start),
     .combine_valid (combine_valid),
     .combine_top   (combine_top),
+    .bank_re       (bank.re),
+    .bank_raddr    (bank.raddr),
+    .bank_we       (bank.we),
+    .bank_waddr    (bank.waddr),
+    .exec_bypass_a (u_datapath.exec_bypass_a),
+    .exec_bypass_b (u_datapath.exec_bypass_b),
+    .exec_late_a   (u_datapath.exec_late_a),
+    .exec_late_b   (u_datapath.exec_late_b),
     .decide_valid  (decide.valid),
     .decide_ready  (decide.ready),
     .decide_op     (decide.op),
