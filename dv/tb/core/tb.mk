@@ -12,6 +12,8 @@ CORE_RTL_SRCS := \
 	rtl/hfs_code_if.sv \
 	rtl/hfs_outcome_if.sv \
 	rtl/hfs_decide_if.sv \
+	rtl/hfs_bank_if.sv \
+	rtl/hfs_store_if.sv \
 	rtl/hfs_flop_array.sv \
 	rtl/hfs_rf_1r1w.sv \
 	rtl/hfs_sc_pe.sv \
@@ -23,7 +25,8 @@ CORE_RTL_SRCS := \
 	rtl/hfs_path_crc.sv \
 	rtl/hfs_path_unit.sv \
 	rtl/hfs_sc_sequencer.sv \
-	rtl/hfs_scl_core.sv
+	rtl/hfs_scl_core.sv \
+	rtl/hfs_bank_array.sv
 
 # Decode core against the model
 core_TOP   := tb_core
@@ -32,6 +35,7 @@ core_SRCS  := \
 	$(CORE_RTL_SRCS) \
 	rtl/checkers/hfs_core_checker.sv \
 	rtl/checkers/hfs_path_checker.sv \
+	rtl/checkers/hfs_bank_checker.sv \
 	$(MODEL_DPI_PKG) \
 	dv/tb/core/tb_core.sv
 core_CSRCS := $(MODEL_DPI_SRCS)

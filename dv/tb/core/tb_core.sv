@@ -44,6 +44,8 @@ module tb_core
   hfs_code_if code ();
   hfs_chan_if chan ();
   hfs_outcome_if #(.L_MAX(L_MAX)) outcome ();
+  hfs_bank_if #(.L_MAX(L_MAX)) bank ();
+  hfs_store_if store ();
 
   hfs_scl_core #(
       .L_MAX(L_MAX)
@@ -53,8 +55,104 @@ module tb_core
       .cfg    (cfg.core),
       .code   (code.dst),
       .chan   (chan.reader),
+      .bank   (bank.core),
       .outcome(outcome.src)
   );
+
+  hfs_bank_array #(
+      .L_MAX(L_MAX)
+  ) u_bank_array (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bank (bank.array),
+      .store(store.array)
+  );
+
+  // ==========================================================================
+  // CORESET store reader
+  // ==========================================================================
+  // The store is filled during reset and then locked, and random reads run
+  // against the core for the whole test. Every granted read is checked, so a
+  // core write that strays into the store rows shows up as well.
+
+  logic        [STORE_ROW_BITS-1:0] store_rows         [STORE_ROWS];
+  bit                               store_loaded;
+  int                               store_read_percent;
+  int unsigned                      store_reads;
+  int unsigned                      store_denials;
+  int unsigned                      store_errors;
+
+  initial begin
+    bit                     granted;
+    logic [STORE_ROW_W-1:0] granted_row;
+
+    store.locked       = 1'b0;
+    store.we           = 1'b0;
+    store.waddr        = '0;
+    store.wdata        = '0;
+    store.re           = 1'b0;
+    store.raddr        = '0;
+    store_loaded       = 1'b0;
+    store_read_percent = 50;
+    store_reads        = 0;
+    store_denials      = 0;
+    store_errors       = 0;
+    granted            = 1'b0;
+    granted_row        = '0;
+
+    // Fill
+    @(negedge clk);
+    for (int row = 0; row < STORE_ROWS; row++) begin
+      for (int x = 0; x < ROW_LLRS; x++) begin
+        store_rows[row][LLR_IN_W*x+:LLR_IN_W] = LLR_IN_W'($urandom());
+      end
+      store.we    = 1'b1;
+      store.waddr = STORE_ROW_W'(row);
+      store.wdata = store_rows[row];
+      @(negedge clk);
+    end
+    store.we     = 1'b0;
+    store.locked = 1'b1;
+    store_loaded = 1'b1;
+
+    // Reads, each held until granted
+    forever begin
+      @(negedge clk);
+      if (granted) begin
+        store_reads++;
+        if (store.rdata[0] !== store_rows[granted_row] ||
+            store.rdata[1] !== store_rows[granted_row+1]) begin
+          store_errors++;
+          $error("store rows %0d and %0d read back wrong", granted_row, granted_row + 1);
+        end
+        store.re = 1'b0;
+        granted  = 1'b0;
+      end
+      if (!store.re && rst_n && ($urandom_range(99) < store_read_percent)) begin
+        store.re    = 1'b1;
+        store.raddr = STORE_ROW_W'($urandom_range(STORE_ROWS - 2));
+      end
+      #1;
+      if (store.re && !store.grant) store_denials++;
+      if (store.grant) begin
+        granted     = 1'b1;
+        granted_row = store.raddr;
+      end
+    end
+  end
+
+  // Bypass counts
+  int unsigned result_bypasses;
+  int unsigned late_bypasses;
+
+  always @(posedge clk) begin
+    if (rst_n && u_scl_core.u_datapath.exec_valid) begin
+      if ((|u_scl_core.u_datapath.exec_bypass_a) || (|u_scl_core.u_datapath.exec_bypass_b))
+        result_bypasses <= result_bypasses + 1;
+      if ((|u_scl_core.u_datapath.exec_late_a) || (|u_scl_core.u_datapath.exec_late_b))
+        late_bypasses <= late_bypasses + 1;
+    end
+  end
 
   // ==========================================================================
   // Hypotheses
@@ -725,12 +823,16 @@ module tb_core
     rnti_value[9]     = rnti_value[2];
     hfs_model_set_rnti(model_job, 9, int'(rnti_value[2]), 1);
 
-    ready_percent = 50;
-    code_gap      = 3;
-    bound_check   = 1'b0;
-    cycle         = 0;
-    rst_n         = 1'b0;
+    ready_percent   = 50;
+    code_gap        = 3;
+    bound_check     = 1'b0;
+    cycle           = 0;
+    rst_n           = 1'b0;
+    result_bypasses = 0;
+    late_bypasses   = 0;
     repeat (4) @(negedge clk);
+    wait (store_loaded);
+    @(negedge clk);
     rst_n = 1'b1;
 
     case (test)
@@ -751,12 +853,13 @@ module tb_core
         if (covered_stopped == 0 || covered_clean == 0 || rate1_nodes == 0 || rate0_nodes == 0 ||
             (L_MAX > 1 && cut_ties == 0))
           covered = 1'b0;
+        if (late_bypasses == 0 || result_bypasses == 0) covered = 1'b0;
         if (L_MAX > 1 && (rate1_then_leaf == 0 || rate1_then_rate0 == 0 || leaf_then_rate1 == 0))
           covered = 1'b0;
       end
       "random": begin
         run_random(240);
-        covered = covered_stopped != 0 && covered_clean != 0;
+        covered = covered_stopped != 0 && covered_clean != 0 && late_bypasses != 0;
       end
       "bound": begin
         run_bound();
@@ -779,6 +882,10 @@ module tb_core
     $display("tb_core: %0d stopped, %0d clean blocks found, %0d ties at the cut", covered_stopped,
              covered_clean, cut_ties);
     $display("tb_core: %0d rate-1 and %0d rate-0 nodes", rate1_nodes, rate0_nodes);
+    $display("tb_core: %0d result and %0d late bypasses", result_bypasses, late_bypasses);
+    $display("tb_core: %0d store reads checked, %0d cycles denied, %0d wrong", store_reads,
+             store_denials, store_errors);
+    if (store_reads == 0 || store_denials == 0) covered = 1'b0;
     $display("tb_core: rate-1 then leaf %0d, rate-1 then rate-0 %0d, leaf then rate-1 %0d",
              rate1_then_leaf, rate1_then_rate0, leaf_then_rate1);
     // Coverage holes and errors outside any comparison count as failures.
@@ -787,6 +894,7 @@ module tb_core
       failed++;
     end
     if (errors > compare_errors) failed++;
+    if (store_errors != 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1);
     $finish;
