@@ -406,6 +406,18 @@ module hfs_formal_mirror_checker
     end
   end
 
+  // The low half of a full row is the beat before, already in the shadow
+  logic [IN_BEAT_W-1:0] row_low_expected;
+
+  assign row_low_expected = beats_q[0] ? {
+    stored_shadow_q[2*beats_q-1], stored_shadow_q[2*beats_q-2]
+  } : s_axis_tdata;
+
+  a_cce_row_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_we |-> store_wdata[ROW_LLRS/2-1:0] == row_low_expected
+      && (!beats_q[0] || (store_wdata[ROW_LLRS-1:ROW_LLRS/2] == s_axis_tdata)));
+
   a_cce_read_data :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant_q |-> rd_match);
 
