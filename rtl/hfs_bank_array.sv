@@ -50,7 +50,7 @@ module hfs_bank_array
   // The decode core reads every LLR trio or none, and always wins. A store
   // read takes the port in any cycle without a core read.
 
-  assign store.grant = store.re && !bank.re;
+  assign store.grant     = store.re && !bank.re;
 
   // ==========================================================================
   // Macro ports
@@ -77,9 +77,9 @@ module hfs_bank_array
                                  || (TRIO_W'(trio) == read_trio_high));
       store_write = store.we && (TRIO_W'(trio) == write_trio);
 
-      macro_re[trio]    = store_read;
+      macro_re[trio] = store_read;
       macro_raddr[trio] = (TRIO_W'(trio) == read_trio_low) ? read_macro_low : read_macro_high;
-      macro_we[trio]    = !store.locked && store_write;
+      macro_we[trio] = !store.locked && store_write;
       macro_waddr[trio] = write_macro_row;
       macro_wdata[trio] = store_wdata;
 

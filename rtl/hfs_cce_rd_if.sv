@@ -10,7 +10,7 @@ interface hfs_cce_rd_if;
   logic                                re;
   logic [CCE_QUAD_W-1:0]               quad;
   logic                                grant;
-  logic [ROW_LLRS-1:0][LLR_IN_W-1:0]   data;
+  logic [  ROW_LLRS-1:0][LLR_IN_W-1:0] data;
 
   modport reader(output re, output quad, input grant, input data);
 
