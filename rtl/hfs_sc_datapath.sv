@@ -34,6 +34,9 @@ module hfs_sc_datapath
     input logic target_leaf,
     input logic target_rate1,
 
+    // Macro read claim, a flop of the sequencer
+    input logic macro_read,
+
     // Channel buffer
     output logic                             chan_re,
     output logic [CHAN_ROW_W-1:0]            chan_raddr_a,
@@ -235,7 +238,7 @@ module hfs_sc_datapath
   // Bank port
   // ==========================================================================
 
-  assign bank.re    = issue_valid && in_macro;
+  assign bank.re    = macro_read;
   assign bank.raddr = LLR_ROW_W'(read_row);
   assign bank.we    = late_we;
   assign bank.waddr = LLR_ROW_W'(late_row);

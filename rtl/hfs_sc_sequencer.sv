@@ -39,6 +39,7 @@ module hfs_sc_sequencer
     output logic                   target_rate0,
     output logic                   target_leaf,
     output logic                   target_rate1,
+    output logic                   macro_read,
     input  logic [  PENDING_W-1:0] pending,
 
     // Node results
@@ -283,20 +284,21 @@ module hfs_sc_sequencer
   logic [     NODE_W-1:0] top_index;
   logic [ROW_INDEX_W-1:0] top_last_row;
 
-  always_comb begin
+  function automatic logic [STAGE_W-1:0] climb_of(input logic [NODE_W-1:0] index);
     logic ones;
 
-    climb = '0;
-    ones  = 1'b1;
+    climb_of = '0;
+    ones     = 1'b1;
     for (int position = 0; position < NODE_W; position++) begin
-      if (ones && node_index[position]) begin
-        climb = climb + STAGE_W'(1);
+      if (ones && index[position]) begin
+        climb_of = climb_of + STAGE_W'(1);
       end else begin
         ones = 1'b0;
       end
     end
-  end
+  endfunction
 
+  assign climb        = climb_of(node_index);
   assign top          = node_stage + climb;
   assign walk_over    = (top >= n_reg);
   assign top_index    = node_index >> climb;
@@ -523,6 +525,64 @@ module hfs_sc_sequencer
   end
 
   // Node, operation and type registers
+  logic       [    STAGE_W-1:0] node_stage_next;
+  logic       [     NODE_W-1:0] node_index_next;
+  node_type_e                   node_type_next;
+  logic                         op_g_next;
+  logic       [ROW_INDEX_W-1:0] op_row_next;
+
+  always_comb begin
+    node_stage_next = node_stage;
+    node_index_next = node_index;
+    node_type_next  = node_type;
+    op_g_next       = op_g;
+    op_row_next     = op_row;
+
+    case (state)
+      WALK_IDLE: begin
+        node_stage_next = code.n_log2;
+        node_index_next = '0;
+        op_g_next       = 1'b0;
+        op_row_next     = '0;
+      end
+      WALK_ISSUE: begin
+        if (issue_valid) begin
+          if (issue_last) begin
+            node_stage_next = out_stage;
+            node_index_next = {node_index[NODE_W-2:0], op_g};
+            node_type_next  = op_g ? right_type[out_stage] : code.node_type_a;
+          end else begin
+            op_row_next = op_row + ROW_INDEX_W'(1);
+          end
+        end
+      end
+      WALK_ARRIVE, WALK_COMPLETE: begin
+        if (issue_valid && issue_g) begin
+          if (issue_last) begin
+            node_stage_next = top;
+            node_index_next = top_index | NODE_W'(1);
+            node_type_next  = right_type[top];
+          end else begin
+            node_stage_next = top + STAGE_W'(1);
+            node_index_next = top_index >> 1;
+            op_g_next       = 1'b1;
+            op_row_next     = ROW_INDEX_W'(1);
+          end
+        end else if (issue_valid) begin
+          if (issue_last) begin
+            node_stage_next = out_stage;
+            node_index_next = {node_index[NODE_W-2:0], 1'b0};
+            node_type_next  = code.node_type_a;
+          end else begin
+            op_g_next   = 1'b0;
+            op_row_next = ROW_INDEX_W'(1);
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       node_stage <= '0;
@@ -531,49 +591,47 @@ module hfs_sc_sequencer
       op_g       <= 1'b0;
       op_row     <= '0;
     end else begin
-      case (state)
-        WALK_IDLE: begin
-          node_stage <= code.n_log2;
-          node_index <= '0;
-          op_g       <= 1'b0;
-          op_row     <= '0;
-        end
-        WALK_ISSUE: begin
-          if (issue_valid) begin
-            if (issue_last) begin
-              node_stage <= out_stage;
-              node_index <= {node_index[NODE_W-2:0], op_g};
-              node_type  <= op_g ? right_type[out_stage] : code.node_type_a;
-            end else begin
-              op_row <= op_row + ROW_INDEX_W'(1);
-            end
-          end
-        end
-        WALK_ARRIVE, WALK_COMPLETE: begin
-          if (issue_valid && issue_g) begin
-            if (issue_last) begin
-              node_stage <= top;
-              node_index <= top_index | NODE_W'(1);
-              node_type  <= right_type[top];
-            end else begin
-              node_stage <= top + STAGE_W'(1);
-              node_index <= top_index >> 1;
-              op_g       <= 1'b1;
-              op_row     <= ROW_INDEX_W'(1);
-            end
-          end else if (issue_valid) begin
-            if (issue_last) begin
-              node_stage <= out_stage;
-              node_index <= {node_index[NODE_W-2:0], 1'b0};
-              node_type  <= code.node_type_a;
-            end else begin
-              op_g   <= 1'b0;
-              op_row <= ROW_INDEX_W'(1);
-            end
-          end
-        end
-        default: ;
-      endcase
+      node_stage <= node_stage_next;
+      node_index <= node_index_next;
+      node_type  <= node_type_next;
+      op_g       <= op_g_next;
+      op_row     <= op_row_next;
+    end
+  end
+
+  // Macro read claim
+  // The claim selects the read address of every macro in the bank array, so
+  // it is a flop, set from the next node for the operation the next cycle
+  // may issue. It ignores the request room, so a last row held back for room
+  // still claims the read port for that cycle.
+  function automatic logic reads_macro(input logic [STAGE_W-1:0] in_stage);
+    return (in_stage != n_reg) && (in_stage > STAGE_W'(ROW_STAGE));
+  endfunction
+
+  logic macro_read_next;
+
+  always_comb begin
+    logic [STAGE_W-1:0] top_next;
+    logic               g_read;
+
+    top_next = node_stage_next + climb_of(node_index_next);
+    g_read   = (top_next < n_reg) && reads_macro(top_next + STAGE_W'(1));
+
+    case (state_next)
+      WALK_ISSUE: macro_read_next = reads_macro(node_stage_next);
+      WALK_ARRIVE: begin
+        macro_read_next = (node_type_next == NODE_RATE0) ? g_read : reads_macro(node_stage_next);
+      end
+      WALK_COMPLETE: macro_read_next = g_read;
+      default: macro_read_next = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      macro_read <= 1'b0;
+    end else begin
+      macro_read <= macro_read_next;
     end
   end
 

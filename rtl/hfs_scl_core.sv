@@ -42,6 +42,7 @@ module hfs_scl_core
   logic                                 target_rate0;
   logic                                 target_leaf;
   logic                                 target_rate1;
+  logic                                 macro_read;
   logic [  PENDING_W-1:0]               pending;
 
   logic                                 rate0_push;
@@ -100,6 +101,7 @@ module hfs_scl_core
       .target_rate0 (target_rate0),
       .target_leaf  (target_leaf),
       .target_rate1 (target_rate1),
+      .macro_read   (macro_read),
       .pending      (pending),
       .rate0_push   (rate0_push),
       .rate0_penalty(rate0_penalty),
@@ -141,6 +143,7 @@ module hfs_scl_core
       .target_rate0 (target_rate0),
       .target_leaf  (target_leaf),
       .target_rate1 (target_rate1),
+      .macro_read   (macro_read),
       .chan_re      (chan_re),
       .chan_raddr_a (chan_raddr_a),
       .chan_raddr_b (chan_raddr_b),
