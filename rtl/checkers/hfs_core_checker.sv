@@ -28,6 +28,8 @@ module hfs_core_checker
     input logic [STAGE_W-1:0] combine_top,
 
     // Bank port and read bypasses
+    input logic                      issue_valid,
+    input logic                      issue_macro,
     input logic                      bank_re,
     input logic [LLR_ROW_W-1:0]      bank_raddr,
     input logic [    L_MAX-1:0][1:0] bank_we,
@@ -171,6 +173,14 @@ module hfs_core_checker
       late_stage
   )));
 
+  // The read claim covers every issued macro read and nothing else. It may
+  // stand in a cycle whose last row is held back for request room.
+  a_claim_covers_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_macro |-> bank_re);
+
+  a_claim_for_macro_input :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_re |-> issue_macro);
+
   // The late bypass is taken exactly when a read issued in the write cycle
   // hits the written row in the same half, and never with the other bypass.
   logic [L_MAX-1:0][1:0] late_hit;
@@ -181,7 +191,8 @@ module hfs_core_checker
     end else begin
       for (int lane = 0; lane < L_MAX; lane++) begin
         for (int half = 0; half < 2; half++) begin
-          late_hit[lane][half] <= bank_re && bank_we[lane][half] && (bank_raddr == bank_waddr);
+          late_hit[lane][half] <= issue_valid && bank_re && bank_we[lane][half]
+                               && (bank_raddr == bank_waddr);
         end
       end
     end
@@ -379,6 +390,8 @@ bind hfs_scl_core hfs_core_checker #(
     .start         (start),
     .combine_valid (combine_valid),
     .combine_top   (combine_top),
+    .issue_valid   (issue_valid),
+    .issue_macro   (u_datapath.in_macro),
     .bank_re       (bank.re),
     .bank_raddr    (bank.raddr),
     .bank_we       (bank.we),

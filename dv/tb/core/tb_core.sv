@@ -141,11 +141,13 @@ module tb_core
     end
   end
 
-  // Bypass counts
+  // Bypass and claim counts
   int unsigned result_bypasses;
   int unsigned late_bypasses;
+  int unsigned idle_claims;
 
   always @(posedge clk) begin
+    if (rst_n && bank.re && !u_scl_core.issue_valid) idle_claims <= idle_claims + 1;
     if (rst_n && u_scl_core.u_datapath.exec_valid) begin
       if ((|u_scl_core.u_datapath.exec_bypass_a) || (|u_scl_core.u_datapath.exec_bypass_b))
         result_bypasses <= result_bypasses + 1;
@@ -830,6 +832,7 @@ module tb_core
     rst_n           = 1'b0;
     result_bypasses = 0;
     late_bypasses   = 0;
+    idle_claims     = 0;
     repeat (4) @(negedge clk);
     wait (store_loaded);
     @(negedge clk);
@@ -882,7 +885,8 @@ module tb_core
     $display("tb_core: %0d stopped, %0d clean blocks found, %0d ties at the cut", covered_stopped,
              covered_clean, cut_ties);
     $display("tb_core: %0d rate-1 and %0d rate-0 nodes", rate1_nodes, rate0_nodes);
-    $display("tb_core: %0d result and %0d late bypasses", result_bypasses, late_bypasses);
+    $display("tb_core: %0d result and %0d late bypasses, %0d read claims without issue",
+             result_bypasses, late_bypasses, idle_claims);
     $display("tb_core: %0d store reads checked, %0d cycles denied, %0d wrong", store_reads,
              store_denials, store_errors);
     if (store_reads == 0 || store_denials == 0) covered = 1'b0;
