@@ -159,7 +159,7 @@ module hfs_sc_datapath
   logic [  L_MAX-1:0]             exec_late_a;
   logic [  L_MAX-1:0]             exec_late_b;
   logic [  L_MAX-1:0][       1:0] late_we;
-  logic [  ROW_W-1:0]             late_row;
+  logic [  ROW_W-1:0]             late_write_row;
 
   logic                           hit_a;
   logic                           hit_b;
@@ -194,8 +194,8 @@ module hfs_sc_datapath
         exec_select[lane]   <= llr_pointer[lane][in_stage];
         exec_bypass_a[lane] <= in_macro && hit_a && live[lane];
         exec_bypass_b[lane] <= in_macro && hit_b && live[lane];
-        exec_late_a[lane]   <= in_macro && late_we[lane][0] && (late_row == read_row);
-        exec_late_b[lane]   <= in_macro && late_we[lane][1] && (late_row == read_row);
+        exec_late_a[lane]   <= in_macro && late_we[lane][0] && (late_write_row == read_row);
+        exec_late_b[lane]   <= in_macro && late_we[lane][1] && (late_write_row == read_row);
       end
     end
   end
@@ -224,7 +224,7 @@ module hfs_sc_datapath
 
   always_ff @(posedge clk) begin
     if (exec_valid) begin
-      late_row <= exec_write_row;
+      late_write_row <= exec_write_row;
     end
   end
 
@@ -241,7 +241,7 @@ module hfs_sc_datapath
   assign bank.re    = macro_read;
   assign bank.raddr = LLR_ROW_W'(read_row);
   assign bank.we    = late_we;
-  assign bank.waddr = LLR_ROW_W'(late_row);
+  assign bank.waddr = LLR_ROW_W'(late_write_row);
   assign bank.wdata = result;
 
   row_t [L_MAX-1:0] bank_a;
