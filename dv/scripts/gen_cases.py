@@ -27,6 +27,11 @@ PBCH_LOW_ES_N0_DB = -2.0
 REP16_HIGH_ES_N0_DB = -4.0
 REP16_LOW_ES_N0_DB  = -7.0
 
+# Level-8 and level-16 DCIs of the CORESET store cases sit at -3 dB. At 6 dB
+# their combined LLRs leave a winning metric of zero, and a wrong row of soft
+# bits would seldom change the record.
+STORE_REP_ES_N0_DB = -3.0
+
 SI_RNTI          = 0xFFFF
 P_RNTI           = 0xFFFE
 C_RNTI_MAX       = 0xFFEF
@@ -337,6 +342,71 @@ TIMING_DESCRIPTORS = [
 ]
 
 # ----------------------------------------------------------------------------
+# CORESET store layouts
+# ----------------------------------------------------------------------------
+
+# Every hypothesis has N = 512 and a clean DCI, so each decode runs to its last
+# leaf while the next hypothesis's rate recovery reads the store. The A = 140
+# decodes are the longest ones of the ports.
+CONTENTION_AL16_TRANSMISSIONS = [
+    (0,  16, 140,   "c0", STORE_REP_ES_N0_DB),
+    (16, 16, "big", "c1", STORE_REP_ES_N0_DB),
+]
+
+CONTENTION_AL16_DESCRIPTORS = [
+    (0,  8,  140,   0, "found",  "level 8 over the first half of a level-16 DCI, A = 140"),
+    (16, 16, "big", 1, "found",  "level 16 behind it"),
+    (0,  16, 140,   0, "found",  "level 16, A = 140, behind a level 16"),
+    (16, 8,  "big", 0, "found",  "level 8 over the first half of the second DCI, E > N"),
+    (8,  8,  140,   0, "absent", "level 8 over the second half, A = 140"),
+    (16, 16, 140,   1, "absent", "level 16 of another size behind it"),
+]
+
+# A = 140 level-4 decodes, each followed by a level-8 DCI that repeats past
+# N. The level-8 DCIs start 12 and 8 soft bits into a 16-soft-bit row.
+CONTENTION_REP_TRANSMISSIONS = [
+    (0,  4, 140,   "c0", "clean"),
+    (5,  8, 140,   "c1", STORE_REP_ES_N0_DB),
+    (13, 4, 140,   "c2", "clean"),
+    (18, 8, "big", "si", STORE_REP_ES_N0_DB),
+    (26, 4, 140,   "p",  "clean"),
+]
+
+CONTENTION_REP_DESCRIPTORS = [
+    (0,  4, 140,   0, "found",  "level 4, A = 140, punctured"),
+    (5,  8, 140,   1, "found",  "level 8, A = 140, E > N, behind it"),
+    (13, 4, 140,   2, "found",  "level 4, A = 140, behind a level 8"),
+    (18, 8, "big", 1, "found",  "level 8, E > N, behind it"),
+    (26, 4, 140,   1, "found",  "level 4, A = 140, behind a level 8"),
+    (5,  8, 140,   2, "absent", "member of hypothesis 1 whose list lacks c1"),
+]
+
+# One DCI ends at each stream length the bench cuts to: 27, 81, 189 and 405
+# beats end in the middle of a row, 431 beats hold 31 whole CCEs. CCE 0
+# shows a write that wraps past the last row.
+EDGE_TRANSMISSIONS = [
+    (0,  1,  20,      "c0", "clean"),
+    (1,  1,  40,      "c1", "clean"),
+    (2,  4,  140,     "c2", "clean"),
+    (6,  8,  "big",   "si", STORE_REP_ES_N0_DB),
+    (14, 16, "other", "c0", STORE_REP_ES_N0_DB),
+    (30, 1,  60,      "p",  "clean"),
+    (31, 1,  30,      "c1", "clean"),
+]
+
+EDGE_DESCRIPTORS = [
+    (0,  1,  20,      0, "found",  "first CCE"),
+    (1,  1,  40,      0, "found",  "last CCE of 27 beats, level 1 shortened"),
+    (2,  4,  140,     2, "found",  "last CCEs of 81 beats"),
+    (6,  8,  "big",   1, "found",  "last CCEs of 189 beats"),
+    (14, 16, "other", 0, "found",  "last CCEs of 405 beats"),
+    (30, 1,  60,      1, "found",  "last whole CCE of 431 beats"),
+    (31, 1,  30,      1, "found",  "last CCE of 432 beats"),
+    (0,  2,  40,      0, "absent", "level 2 across the first two DCIs"),
+    (16, 16, "noise", 2, "absent", "level 16 up to the last CCE"),
+]
+
+# ----------------------------------------------------------------------------
 # Job list
 # ----------------------------------------------------------------------------
 
@@ -363,6 +433,11 @@ CORNER_JOBS = [
      {"rnti_layout": RNTI_TWICE_LAYOUT, "cces": 8}),
     ("corner_overlap.job",    8, 877, OVERLAP_TRANSMISSIONS, OVERLAP_DESCRIPTORS, {}),
     ("timing_worst.job",      8, 899, TIMING_TRANSMISSIONS, TIMING_DESCRIPTORS, {}),
+    ("contention_al16.job",   8, 911, CONTENTION_AL16_TRANSMISSIONS,
+     CONTENTION_AL16_DESCRIPTORS, {}),
+    ("contention_rep.job",    8, 922, CONTENTION_REP_TRANSMISSIONS,
+     CONTENTION_REP_DESCRIPTORS, {}),
+    ("stream_edges.job",      8, 933, EDGE_TRANSMISSIONS, EDGE_DESCRIPTORS, {}),
 ]
 
 # name, list size, seed, descriptor count
