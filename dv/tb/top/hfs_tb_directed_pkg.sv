@@ -28,6 +28,7 @@ package hfs_tb_directed_pkg;
 
   typedef record_expect_t record_list_t[$];
   typedef int int_list_t[$];
+  typedef logic [63:0] beat_list_t[$];
 
   function automatic record_expect_t rec(int index, int status, int first, int entry = -1);
     record_expect_t item;
@@ -90,6 +91,9 @@ package hfs_tb_directed_pkg;
         "reset_decode": test_reset_decode();
         "holdoff":      test_holdoff();
         "noise_l8":     test_noise();
+        "contention":   test_contention();
+        "stream_edges": test_stream_edges();
+        "reset_edges":  test_reset_edges();
         default:        super.run(name, job_path);
       endcase
     endtask
@@ -1399,10 +1403,14 @@ package hfs_tb_directed_pkg;
       for (int variant = 0; variant < 6; variant++) reset_with_traffic(base, variant % 3, variant);
     endtask
 
-    task automatic reset_with_traffic(tb_job base, int phase, int access);
+    // Phase 0 resets early in the job, 1 with records held, 2 in the record
+    // stream and 3 at a chosen number of cycles after the take.
+    task automatic reset_with_traffic(tb_job base, int phase, int access,
+                                      string next_case = "blind_l4", int reset_low = 0,
+                                      int reset_high = 0);
       tb_job job = compose("job cut by reset", base, base.desc, env.l_max, 48);
       tb_job held = compose("held stream", base, base.desc, env.l_max, 48);
-      tb_job next_job = library_job("blind_l4");
+      tb_job next_job = library_job(next_case);
       int beats;
       int cycles = env.rng.range(3, 6);
       int mark;
@@ -1444,6 +1452,10 @@ package hfs_tb_directed_pkg;
         1: begin
           while (!env.vif.m_axis_tvalid) @(posedge env.vif.clk);
           env.wait_cycles(env.rng.range(1, 300));
+        end
+        3: begin
+          int offset = env.rng.range(reset_low, reset_high);
+          while (env.vif.cycle < env.take_edge + longint'(offset)) @(posedge env.vif.clk);
         end
         default: begin
           int target = env.sink_mark + env.rng.range(1, beats - 1);
@@ -1560,6 +1572,263 @@ package hfs_tb_directed_pkg;
       env.check_job(next_job, beats);
       next_job.release_model();
       job.release_model();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // CORESET store helpers
+    // ------------------------------------------------------------------------
+
+    // Records of a PDCCH job in a model job of its own, so a loaded case
+    // keeps its handle and truth
+    function beat_list_t model_beats(tb_job job);
+      tb_job      copy = compose({job.name, " copy"}, job, job.desc, job.list_size, job.budget);
+      beat_list_t beats;
+      int         count;
+      copy.build_model();
+      count = hfs_model_run(copy.handle, env.l_max);
+      for (int j = 0; j < count; j++) beats.push_back(hfs_model_beat(copy.handle, j));
+      copy.release_model();
+      return beats;
+    endfunction
+
+    function bit same_beats(beat_list_t a, beat_list_t b);
+      if (a.size() != b.size()) return 1'b0;
+      foreach (a[j]) if (a[j] !== b[j]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Rows of 16 soft bits inside a descriptor's candidate whose negation
+    // changes its record in the model. A candidate that starts or ends inside
+    // a row counts only its own soft bits of that row.
+    function void check_row_weight(tb_job job, int index, int minimum_percent);
+      int         word = job.desc[index];
+      int         start = LLRS_PER_CCE * (word & 'h1F);
+      int         stop = start + LLRS_PER_CCE * ((word >> 8) & 'h1F);
+      int         changed = 0;
+      int         total = 0;
+      tb_job      probe = compose("row probe", job, '{word}, job.list_size, 48);
+      beat_list_t original = model_beats(probe);
+      for (int row = start / ROW_LLRS; row * ROW_LLRS < stop; row++) begin
+        int low = row * ROW_LLRS > start ? row * ROW_LLRS : start;
+        int high = row * ROW_LLRS + ROW_LLRS < stop ? row * ROW_LLRS + ROW_LLRS : stop;
+        probe.llr = job.llr;
+        for (int i = low; i < high; i++) probe.llr[i] = job.llr[i] == -32 ? 31 : -job.llr[i];
+        if (!same_beats(model_beats(probe), original)) changed++;
+        total++;
+      end
+      check(changed * 100 >= minimum_percent * total, $sformatf(
+            "%s: a negated row changes the record of descriptor %0d in %0d of %0d rows (at least %0d percent)",
+            job.name,
+            index,
+            changed,
+            total,
+            minimum_percent
+            ));
+    endfunction
+
+    // Committed case at the list size of this build
+    function tb_job store_case(string name);
+      tb_job job = library_job(name);
+      if (job == null) return null;
+      if (job.list_size > env.l_max) begin
+        job.list_size = env.l_max;
+        hfs_model_set_cfg(job.handle, job.mode, job.list_size, job.budget);
+      end
+      return job;
+    endfunction
+
+    // Identity map for descriptors inside the loaded CCEs, -1 past them
+    function int_list_t loaded_map(tb_job job);
+      int_list_t map;
+      foreach (job.desc[i])
+      map.push_back(((job.desc[i] & 'h1F) + ((job.desc[i] >> 8) & 'h1F) <= job.cce_count()) ? i : -1);
+      return map;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // contention
+    // ------------------------------------------------------------------------
+
+    // Each follower descriptor is decoded right behind an N = 512 hypothesis
+    // with a clean DCI, so its rate recovery reads the store while that
+    // decode reads the macros. The second pass holds the output now and then,
+    // which moves the overlap.
+    task automatic test_contention();
+      string     names    [2] = '{"contention_al16", "contention_rep"};
+      int_list_t followers[2];
+      followers[0] = '{1, 2, 3};
+      followers[1] = '{1, 3};
+      foreach (names[n]) begin
+        tb_job job = store_case(names[n]);
+        if (job == null) continue;
+        foreach (followers[n][k]) check_row_weight(job, followers[n][k], 90);
+        for (int pass = 0; pass < 2; pass++) begin
+          job.name = $sformatf("%s pass %0d", names[n], pass);
+          env.source.gap_percent = pass == 0 ? 0 : 20;
+          env.sink.ready_percent = pass == 0 ? 100 : 40;
+          env.run_job(job, pass == 0 ? ORDER_BEFORE : ORDER_AFTER);
+          if (pass == 0 && job.list_size == BOUND_LIST_SIZE)
+            check(env.spacing_pairs > 0, $sformatf(
+                  "%s: spacing of A = 140 records timed (%0d pairs)", job.name, env.spacing_pairs));
+        end
+        job.release_model();
+      end
+      env.sink.ready_percent = 100;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // stream_edges
+    // ------------------------------------------------------------------------
+
+    // Streams that end inside a row, on the last row and one beat past it,
+    // each followed by a job over its last soft bits. The store image holds
+    // what a row keeps from earlier streams, with the padding of a half row
+    // taken as zero. The streams grow, so the last beat of each lands on soft
+    // bits that the negated CORESET left behind.
+    task automatic test_stream_edges();
+      tb_job base = store_case("stream_edges");
+      tb_job negated;
+      int    lengths[8] = '{1, 27, 81, 189, 405, 432, 433, 431};
+      int    image  [CORESET_LLRS];
+
+      if (base == null) return;
+      env.sink.ready_percent = 100;
+      env.source.gap_percent = 10;
+
+      // The case with every soft bit negated, loaded and discarded
+      negated = compose("negated CORESET", base, base.desc, base.list_size, 48);
+      foreach (negated.llr[i]) negated.llr[i] = negated.llr[i] == -32 ? 31 : -negated.llr[i];
+      discard_loaded(negated, image);
+
+      foreach (lengths[n]) edge_stream(base, lengths[n], image);
+
+      // DISCARD of a loaded CORESET, then a short stream and a job on it
+      discard_loaded(negated, image);
+      edge_stream(base, 27, image);
+      base.release_model();
+    endtask
+
+    task automatic discard_loaded(tb_job job, ref int image[CORESET_LLRS]);
+      logic [31:0] value;
+      env.load_stream(job);
+      env.apb.write(REG_CTRL, 32'(1 << CTRL_DISCARD_BIT), 4'b1111, 1'b0, {"DISCARD of the ", job.name});
+      env.status(value);
+      check(!value[STATUS_LOADED] && cce_count_of(value) == 0 && env.vif.s_axis_tready, $sformatf(
+            "%s: DISCARD clears LOADED and CCE_COUNT and opens the input (STATUS %08h)",
+            job.name,
+            value
+            ));
+      foreach (image[i]) image[i] = job.llr[i];
+    endtask
+
+    task automatic edge_stream(tb_job base, int beat_count, ref int image[CORESET_LLRS]);
+      tb_job       job = compose($sformatf("stream of %0d beats", beat_count), base, base.desc,
+                                 base.list_size, 48);
+      tb_job       stale;
+      int          length = LLRS_PER_BEAT * beat_count;
+      int          stored = length < CORESET_LLRS ? length : CORESET_LLRS;
+      int          beats;
+      bit          too_long = beat_count > MAX_BEATS;
+      logic [31:0] value;
+
+      job.llr.delete();
+      for (int i = 0; i < length; i++)
+      job.llr.push_back(i < base.llr.size() ? base.llr[i] : env.rng.range(-32, 31));
+
+      // The last beat must show in the records when it reads a whole CCE
+      if (!too_long && length % LLRS_PER_CCE == 0) begin
+        stale = compose("stale last beat", job, job.desc, job.list_size, 48);
+        for (int i = length - LLRS_PER_BEAT; i < length; i++) stale.llr[i] = image[i];
+        check(!same_beats(model_beats(job), model_beats(stale)), $sformatf(
+              "%s: the model's records change when the last beat keeps the store's old soft bits",
+              job.name
+              ));
+      end
+
+      // The dropped beat must not land anywhere, least of all on the first row
+      if (too_long) begin
+        stale = compose("wrapped beat", job, job.desc, job.list_size, 48);
+        while (stale.llr.size() > CORESET_LLRS) void'(stale.llr.pop_back());
+        for (int i = 0; i < LLRS_PER_BEAT; i++) stale.llr[i] = job.llr[CORESET_LLRS+i];
+        check(!same_beats(model_beats(job), model_beats(stale)), $sformatf(
+              "%s: the model's records change when the dropped beat lands on row 0", job.name));
+      end
+
+      // Stream
+      env.apb.write(REG_IRQ_STATUS, 32'h7);
+      env.source.gap_percent = beat_count % 2 == 1 ? 10 : 0;
+      env.send_stream(job);
+      env.status(value);
+      check(
+          value[STATUS_LOADED] && !value[STATUS_RECEIVING] && cce_count_of(value) == job.cce_count(),
+          $sformatf(
+          "%s: LOADED, CCE_COUNT %0d (STATUS %08h)", job.name, job.cce_count(), value));
+      env.apb.read(REG_IRQ_STATUS, 32'(too_long) << IRQ_STREAM_ERR_BIT, '1, 1'b0, $sformatf(
+                   "%s: STREAM_ERR %0d", job.name, too_long));
+      env.apb.write(REG_IRQ_STATUS, 32'h7);
+      for (int i = 0; i < stored; i++) image[i] = job.llr[i];
+      for (int i = stored; i < CORESET_LLRS && i % ROW_LLRS != 0; i++) image[i] = 0;
+
+      // Job over it, against the model, the scan rules and the truth of the case
+      start_loaded(job, beats);
+      env.wait_done(job);
+      env.check_job(job, beats);
+      expect_records(job.name, scan_records(job, job.budget));
+      if (job.cce_count() != 0) check_truth_map(job, base, loaded_map(job));
+      job.release_model();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // reset_edges
+    // ------------------------------------------------------------------------
+
+    // A reset in a CORESET stream and resets in a decode whose follower's
+    // rate recovery reads the store, each with an APB access and a stream
+    // beat in the first cycle after it, then a job over the new stream.
+    task automatic test_reset_edges();
+      tb_job       edges = store_case("stream_edges");
+      tb_job       leader = store_case("contention_al16");
+      tb_job       cut;
+      tb_job       next;
+      tb_job       stale;
+      int          cut_after;
+      bit          aborted;
+      logic [31:0] value;
+
+      if (edges == null || leader == null) return;
+      env.apb.idle_percent = 0;
+
+      // Row 0 of the new stream must show in its records, against what the
+      // store held before each reset
+      cut = compose("turned CORESET", edges, edges.desc, edges.list_size, 48);
+      cut.llr = rotate(edges.llr, CORESET_LLRS / 2);
+      stale = compose("stale first row", edges, edges.desc, edges.list_size, 48);
+      for (int i = 0; i < ROW_LLRS; i++) stale.llr[i] = cut.llr[i];
+      check(!same_beats(model_beats(edges), model_beats(stale)),
+            "the model's records of stream_edges change when row 0 keeps the cut stream");
+      stale.llr = edges.llr;
+      for (int i = 0; i < ROW_LLRS; i++) stale.llr[i] = leader.llr[i];
+      check(!same_beats(model_beats(edges), model_beats(stale)),
+            "the model's records of stream_edges change when row 0 keeps contention_al16");
+
+      // Reset in mid-stream
+      env.source.gap_percent = 0;
+      cut_after = env.rng.range(2, cut.beats() - 2);
+      fork
+        env.source.send(cut.llr, aborted);
+      join_none
+      while (env.source.taken < cut_after) @(posedge env.vif.clk);
+      env.status(value);
+      check(value[STATUS_RECEIVING], $sformatf("RECEIVING in the cut stream (STATUS %08h)", value));
+      next = compose("stream after a reset in a stream", edges, edges.desc, edges.list_size, 48);
+      first_cycle_reset(next);
+      check_truth_map(next, edges, loaded_map(next));
+
+      // Resets in the second half of an N = 512 decode, one for each first access
+      for (int access = 0; access < 3; access++)
+        reset_with_traffic(leader, 3, access, "stream_edges", 600, 1000);
+      edges.release_model();
+      leader.release_model();
     endtask
 
     // ------------------------------------------------------------------------

@@ -2130,9 +2130,10 @@ package hfs_tb_pkg;
     endtask
 
     // A reset whose last cycle holds an APB setup phase and the first beat of
-    // a new stream, so both complete in the first cycle after it.
-    task automatic first_cycle_reset();
-      tb_job                  job = ordered_job("stream after the reset");
+    // a new stream, so both complete in the first cycle after it. Without a
+    // job, a random one over a committed CORESET follows the reset.
+    task automatic first_cycle_reset(tb_job next = null);
+      tb_job                  job = next != null ? next : ordered_job("stream after the reset");
       logic            [31:0] rdata;
       logic            [31:0] value;
       bit                     err;

@@ -89,6 +89,10 @@ TOP_TESTS := \
 	top/holdoff.1 \
 	top/noise_l8.1 \
 	top/noise_l8.2 \
+	top/contention.1 \
+	top/stream_edges.1 \
+	top/reset_edges.1 \
+	top/reset_edges.2 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
@@ -97,4 +101,5 @@ TOP_TESTS := \
 	top_l2/reset_mid.1 \
 	top_l2/desc_rules.1 \
 	top_l2/pbch_rules.1 \
-	top_l2/access.1
+	top_l2/access.1 \
+	top_l2/contention.1
