@@ -1599,7 +1599,9 @@ package hfs_tb_directed_pkg;
 
     // Rows of 16 soft bits inside a descriptor's candidate whose negation
     // changes its record in the model. A candidate that starts or ends inside
-    // a row counts only its own soft bits of that row.
+    // a row counts only its own soft bits of that row. A few rows can lose
+    // every f minimum along the way and leave the record as it was, so the
+    // check asks for most rows rather than all.
     function void check_row_weight(tb_job job, int index, int minimum_percent);
       int         word = job.desc[index];
       int         start = LLRS_PER_CCE * (word & 'h1F);
@@ -1641,7 +1643,8 @@ package hfs_tb_directed_pkg;
     function int_list_t loaded_map(tb_job job);
       int_list_t map;
       foreach (job.desc[i])
-      map.push_back(((job.desc[i] & 'h1F) + ((job.desc[i] >> 8) & 'h1F) <= job.cce_count()) ? i : -1);
+      map.push_back(
+          ((job.desc[i] & 'h1F) + ((job.desc[i] >> 8) & 'h1F) <= job.cce_count()) ? i : -1);
       return map;
     endfunction
 
@@ -1649,10 +1652,10 @@ package hfs_tb_directed_pkg;
     // contention
     // ------------------------------------------------------------------------
 
-    // Each follower descriptor is decoded right behind an N = 512 hypothesis
-    // with a clean DCI, so its rate recovery reads the store while that
-    // decode reads the macros. The second pass holds the output now and then,
-    // which moves the overlap.
+    // Each follower is a found descriptor decoded right behind an N = 512
+    // hypothesis with a clean DCI, so its rate recovery reads the store while
+    // that decode reads the macros. The second pass holds the output now and
+    // then, which moves the overlap.
     task automatic test_contention();
       string     names    [2] = '{"contention_al16", "contention_rep"};
       int_list_t followers[2];
@@ -1688,8 +1691,8 @@ package hfs_tb_directed_pkg;
     task automatic test_stream_edges();
       tb_job base = store_case("stream_edges");
       tb_job negated;
-      int    lengths[8] = '{1, 27, 81, 189, 405, 432, 433, 431};
-      int    image  [CORESET_LLRS];
+      int lengths[8] = '{1, 27, 81, 189, 405, 432, 433, 431};
+      int image[CORESET_LLRS];
 
       if (base == null) return;
       env.sink.ready_percent = 100;
@@ -1711,7 +1714,8 @@ package hfs_tb_directed_pkg;
     task automatic discard_loaded(tb_job job, ref int image[CORESET_LLRS]);
       logic [31:0] value;
       env.load_stream(job);
-      env.apb.write(REG_CTRL, 32'(1 << CTRL_DISCARD_BIT), 4'b1111, 1'b0, {"DISCARD of the ", job.name});
+      env.apb.write(REG_CTRL, 32'(1 << CTRL_DISCARD_BIT), 4'b1111, 1'b0, {
+                    "DISCARD of the ", job.name});
       env.status(value);
       check(!value[STATUS_LOADED] && cce_count_of(value) == 0 && env.vif.s_axis_tready, $sformatf(
             "%s: DISCARD clears LOADED and CCE_COUNT and opens the input (STATUS %08h)",
@@ -1722,18 +1726,19 @@ package hfs_tb_directed_pkg;
     endtask
 
     task automatic edge_stream(tb_job base, int beat_count, ref int image[CORESET_LLRS]);
-      tb_job       job = compose($sformatf("stream of %0d beats", beat_count), base, base.desc,
-                                 base.list_size, 48);
-      tb_job       stale;
-      int          length = LLRS_PER_BEAT * beat_count;
-      int          stored = length < CORESET_LLRS ? length : CORESET_LLRS;
-      int          beats;
-      bit          too_long = beat_count > MAX_BEATS;
+      tb_job job = compose(
+          $sformatf("stream of %0d beats", beat_count), base, base.desc, base.list_size, 48
+      );
+      tb_job stale;
+      int length = LLRS_PER_BEAT * beat_count;
+      int stored = length < CORESET_LLRS ? length : CORESET_LLRS;
+      int beats;
+      bit too_long = beat_count > MAX_BEATS;
       logic [31:0] value;
 
       job.llr.delete();
       for (int i = 0; i < length; i++)
-      job.llr.push_back(i < base.llr.size() ? base.llr[i] : env.rng.range(-32, 31));
+        job.llr.push_back(i < base.llr.size() ? base.llr[i] : env.rng.range(-32, 31));
 
       // The last beat must show in the records when it reads a whole CCE
       if (!too_long && length % LLRS_PER_CCE == 0) begin
@@ -1745,7 +1750,7 @@ package hfs_tb_directed_pkg;
               ));
       end
 
-      // The dropped beat must not land anywhere, least of all on the first row
+      // A dropped beat written over row 0 must show in the records
       if (too_long) begin
         stale = compose("wrapped beat", job, job.desc, job.list_size, 48);
         while (stale.llr.size() > CORESET_LLRS) void'(stale.llr.pop_back());
@@ -1759,10 +1764,9 @@ package hfs_tb_directed_pkg;
       env.source.gap_percent = beat_count % 2 == 1 ? 10 : 0;
       env.send_stream(job);
       env.status(value);
-      check(
-          value[STATUS_LOADED] && !value[STATUS_RECEIVING] && cce_count_of(value) == job.cce_count(),
-          $sformatf(
-          "%s: LOADED, CCE_COUNT %0d (STATUS %08h)", job.name, job.cce_count(), value));
+      check(value[STATUS_LOADED] && !value[STATUS_RECEIVING] && cce_count_of(value
+            ) == job.cce_count(), $sformatf(
+            "%s: LOADED, CCE_COUNT %0d (STATUS %08h)", job.name, job.cce_count(), value));
       env.apb.read(REG_IRQ_STATUS, 32'(too_long) << IRQ_STREAM_ERR_BIT, '1, 1'b0, $sformatf(
                    "%s: STREAM_ERR %0d", job.name, too_long));
       env.apb.write(REG_IRQ_STATUS, 32'h7);
@@ -1786,14 +1790,14 @@ package hfs_tb_directed_pkg;
     // rate recovery reads the store, each with an APB access and a stream
     // beat in the first cycle after it, then a job over the new stream.
     task automatic test_reset_edges();
-      tb_job       edges = store_case("stream_edges");
-      tb_job       leader = store_case("contention_al16");
-      tb_job       cut;
-      tb_job       next;
-      tb_job       stale;
-      int          cut_after;
-      bit          aborted;
-      logic [31:0] value;
+      tb_job        edges = store_case("stream_edges");
+      tb_job        leader = store_case("contention_al16");
+      tb_job        cut;
+      tb_job        next;
+      tb_job        stale;
+      int           cut_after;
+      bit           aborted;
+      logic  [31:0] value;
 
       if (edges == null || leader == null) return;
       env.apb.idle_percent = 0;
@@ -1824,9 +1828,10 @@ package hfs_tb_directed_pkg;
       first_cycle_reset(next);
       check_truth_map(next, edges, loaded_map(next));
 
-      // Resets in the second half of an N = 512 decode, one for each first access
-      for (int access = 0; access < 3; access++)
-        reset_with_traffic(leader, 3, access, "stream_edges", 600, 1000);
+      // Resets 600 to 1000 cycles after the take, while the first N = 512
+      // decode runs, one for each kind of first access
+      for (int variant = 0; variant < 3; variant++)
+        reset_with_traffic(leader, 3, variant, "stream_edges", 600, 1000);
       edges.release_model();
       leader.release_model();
     endtask
