@@ -345,9 +345,9 @@ TIMING_DESCRIPTORS = [
 # CORESET store layouts
 # ----------------------------------------------------------------------------
 
-# Every hypothesis has N = 512 and a clean DCI, so each decode runs to its last
-# leaf while the next hypothesis's rate recovery reads the store. The A = 140
-# decodes are the longest ones of the ports.
+# Every hypothesis has N = 512. The found ones carry clean DCIs, so their
+# decodes run to the last leaf while the next hypothesis's rate recovery reads
+# the store. The A = 140 decodes are the longest ones of the ports.
 CONTENTION_AL16_TRANSMISSIONS = [
     (0,  16, 140,   "c0", STORE_REP_ES_N0_DB),
     (16, 16, "big", "c1", STORE_REP_ES_N0_DB),
@@ -359,11 +359,11 @@ CONTENTION_AL16_DESCRIPTORS = [
     (0,  16, 140,   0, "found",  "level 16, A = 140, behind a level 16"),
     (16, 8,  "big", 0, "found",  "level 8 over the first half of the second DCI, E > N"),
     (8,  8,  140,   0, "absent", "level 8 over the second half, A = 140"),
-    (16, 16, 140,   1, "absent", "level 16 of another size behind it"),
+    (16, 16, 140,   1, "absent", "level 16, A = 140, over the second DCI of another size"),
 ]
 
-# A = 140 level-4 decodes, each followed by a level-8 DCI that repeats past
-# N. The level-8 DCIs start 12 and 8 soft bits into a 16-soft-bit row.
+# Level-8 DCIs that repeat past N, each decoded right behind an A = 140
+# hypothesis. They start 12 and 8 soft bits into a 16-soft-bit row.
 CONTENTION_REP_TRANSMISSIONS = [
     (0,  4, 140,   "c0", "clean"),
     (5,  8, 140,   "c1", STORE_REP_ES_N0_DB),
