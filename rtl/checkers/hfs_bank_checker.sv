@@ -81,6 +81,24 @@ module hfs_bank_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         macro_re[trio] |-> (core_re ? macro_raddr[trio] < MACRO_ROW_W'(STORE_BASE_ROW)
                                     : macro_raddr[trio] >= MACRO_ROW_W'(STORE_BASE_ROW)));
+
+    // Every macro access has a client, so no read or write is spent idle
+    a_macro_read_client :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        macro_re[trio] |-> (core_re && (trio < 2 * L_MAX))
+                        || (store_grant && ((TRIO_W'(trio) == store_raddr[TRIO_W-1:0])
+                                         || (TRIO_W'(trio) == TRIO_W'(store_raddr + 1'b1)))));
+
+    if (trio < 2 * L_MAX) begin : g_llr_trio
+      a_macro_write_client :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          macro_we[trio] |-> (locked ? core_we[trio/2][trio%2]
+                                     : store_we && (TRIO_W'(trio) == store_waddr[TRIO_W-1:0])));
+    end else begin : g_store_trio
+      a_macro_write_client :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          macro_we[trio] |-> !locked && store_we && (TRIO_W'(trio) == store_waddr[TRIO_W-1:0]));
+    end
   end
 
   // ==========================================================================
