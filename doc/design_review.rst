@@ -11,7 +11,10 @@ Heifer-SCL design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time by reading the plan against the
-requirements. Each finding below was shown with a failing case. The table gives the
+requirements. The move of the CORESET store into the LLR macros was reviewed the same
+way against the requirements, the plan and the specification (DR-9 to DR-11), and the
+reviewer's recount of the macro bits, the rows, the read-port contention and the rate
+recovery time found no budget broken. Each finding below was shown with a failing case. The table gives the
 fix taken into the specification and the test or run that covers it. A test that is
 not written yet is marked so.
 
@@ -117,3 +120,36 @@ not written yet is marked so.
        is needed once the decode ends (11.12).
      - ``make test``: ``holdoff`` (output held for 6,000 cycles with hypotheses of
        different sizes decoded behind it).
+   * - DR-9
+     - N = 512, L = 8, with rate recovery of a level-16 candidate in the second half of
+       the decode. A store read is granted in one cycle, the core reads every trio in
+       the next, and rate recovery holds its whole pipeline, so it misses the data,
+       which lasts one cycle at the macro outputs. The next hypothesis gets 16 wrong
+       channel LLRs with no error.
+     - High
+     - A granted read is captured in exactly the next cycle, and a denied read holds
+       only the address stage of rate recovery (1.1).
+     - ``make test``: top-level ``contention`` at ``L_MAX`` = 8 and 2 (N = 512 decodes
+       followed by level-16 candidates and by candidates that repeat past N), the rate
+       bench with random core reads, and the front-checker assertion that every
+       granted store read is captured in the next cycle.
+   * - DR-10
+     - The plan let the first beat of a new stream clear LOADED while the
+       specification holds ``s_axis_tready`` low while LOADED is set. A store-write
+       guard built from the plan would let stream B overwrite an unused CORESET A.
+     - Medium
+     - The plan follows the ready rule of 5.3, and the store is written only by
+       accepted beats (1.1).
+     - Front-checker assertion that no store row is written while LOADED is set, a
+       job holds the buffer or the core decodes. ``stream_rules`` and
+       ``stream_edges`` on the new store.
+   * - DR-11
+     - The bank array's multiplexers on the macro write data, address and enable and
+       on the read address add a gate to the f/g-to-macro path, which synthesis closed
+       at +1.9 ps.
+     - Medium
+     - The write ports follow the hold flag, a flop that changes only between jobs.
+       The core writes an LLR row from its result register one cycle after computing
+       it, with a second bypass, and announces its macro reads from a sequencer flop
+       (1.1).
+     - ``make synth``: setup slack and the worst paths' end points.

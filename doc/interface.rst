@@ -24,6 +24,53 @@ follow 3GPP TS 38.212, "NR; Multiplexing and channel coding", sections 5.1, 5.3.
 All arithmetic of the decoder is fixed by section 11, so a bit-true model reproduces
 every record, including its path metric.
 
+1.1 Memories
+------------
+
+The LLR stages of the decoder and the CORESET store share 48 register-file macros of 32
+rows by 46 bits (fakeregfile_32x46, one read and one write port). Three macros side by
+side form a trio of 138 bits, and the 16 trios hold the a-half and b-half of each of the
+eight lanes (trio 2l + h for lane l and half h). The trios are built at every value of
+``L_MAX``. Trios 2·``L_MAX`` and above hold no LLRs and serve the store only. The use of
+the macro rows is given below.
+
+==============  ==========  ==========================================================
+Rows            Client      Contents
+==============  ==========  ==========================================================
+0 to 14         core        LLR stages 5 to 8 of the lane half, 16 LLRs of 8 bits a row
+15 to 28        store       CORESET soft bits, 16 soft bits of 6 bits a row
+29 to 31        none        unused
+==============  ==========  ==========================================================
+
+Store row r holds soft bits 16r to 16r+15 and is placed in trio r mod 16 at macro row
+15 + floor(r/16). The CORESET takes 216 store rows. A read of the 16 soft bits that
+start at quad q (soft bit 4q) needs store rows floor(q/4) and floor(q/4)+1, which lie in
+neighbouring trios and are read in one cycle.
+
+The CCE buffer writes one store row for every two beats of a stream, beat 2r in the low
+half of row r and beat 2r+1 in the high half. The row is written in the cycle in which
+its second beat is accepted. A stream of an odd number of beats ends with beat 2r, which
+writes row r at once with its high half set to zero soft bits. Beats past the 432nd are
+not written. The buffer writes the store only while ``s_axis_tready`` is high
+(section 5.3), so never while a job holds the buffer, and the decode core writes the
+macros only while a job holds it. The write ports of all macros therefore belong to the
+store between jobs and to the core during a job, and the owner changes only with the
+buffer's hold flag.
+
+Both clients read during a job, because rate recovery of the next hypothesis runs while
+the core decodes. The core reads every one of its trios in a cycle or
+none, and it always wins. A store read is granted in every cycle in which the core
+issues no macro read, so the decode never waits for the store. The read data of a
+granted store read is present at the macro outputs for the following cycle only and is
+captured in that cycle. A denied read holds only the address stage of rate recovery.
+
+The core writes an LLR row one cycle after the cycle that computes it, from its result
+register. A read of that row issued in the computing cycle takes the row from the result
+register, and a read issued in the write cycle takes it from a copy of the result
+register kept for one more cycle, because the macro returns the old row in both cases.
+The core announces its macro reads one cycle ahead from a register of the sequencer, so
+the read-port owner is also selected by a flop.
+
 2 Ports and parameters
 ======================
 
@@ -640,4 +687,5 @@ Two paths passing under one entry                     the path with the lower me
 Two descriptors of one hypothesis, different lists    one decode, each record has its own list
 Overlapping candidates (AL 16 containing AL 8)        separate hypotheses, each can be FOUND
 Reset during a job                                    job, queue, table and records abandoned
+Core macro read and store read in one cycle           core served, store read waits (section 1.1)
 ====================================================  ===========================================
