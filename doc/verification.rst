@@ -39,11 +39,13 @@ code-tables check      generated tables and constructor output against py3gpp
 ``mem``                memory wrapper, macro and flop variants
 ``code``               code constructor against the model, every N from 32 to 512, all
                        rate-matching modes, PBCH, reset in mid-build
-``rate``               CCE buffer, rate recovery and channel buffer against the model,
-                       every level, full-scale LLRs, overflowing streams, reset
+``rate``               CCE buffer, bank array store, rate recovery and channel buffer
+                       against the model, every level, full-scale LLRs, overflowing
+                       streams, reset, with random core reads that deny store grants
 ``core_path``          path unit against its own reference of sections 11.12 and 11.13
-``core``               decode core against the model at L = 1 to 8, N = 32 to 512, node
-                       shortcuts, ties, flagged paths, clean codewords, cycle bound
+``core``               decode core beside the bank array against the model at L = 1 to
+                       8, N = 32 to 512, node shortcuts, ties, flagged paths, clean
+                       codewords, cycle bound, with random store reads under the core
 ``top``, ``top_l2``    the block at ``L_MAX`` = 8 and 2 against the model (section 3)
 ``make coverage``      line and branch coverage and the cover points (section 5)
 ``make formal``        SymbiYosys proofs (section 6)
@@ -86,6 +88,17 @@ Test                      Purpose
 ``random_list``           backpressure
 ``irq_race``              W1C and DESC_PUSH against the cycle a job ends
 ``noise_l8``              noise CORESETs at L = 8 with all 32 entries enabled, no FOUND
+``contention``            level-8 and level-16 candidates, some repeating past N and some
+                          starting inside a store row, decoded right behind N = 512
+                          hypotheses, so their rate recovery meets the core's macro reads,
+                          with the output always ready and under backpressure (also at
+                          ``L_MAX`` = 2)
+``stream_edges``          streams of 1, 27, 81, 189, 405, 431, 432 and 433 beats and a
+                          stream after DISCARD, each followed by a job over its last whole
+                          CCEs
+``reset_edges``           reset in mid-stream and during an N = 512 decode, then an APB
+                          access and a stream beat in the first cycle after reset and a
+                          job whose records depend on the first store row
 ========================  =================================================================
 
 4 Assertions
@@ -106,6 +119,24 @@ as follows.
 The handshakes (APB, both streams, hypotheses, code tables, channel buffer ownership,
 decisions, outcomes, record commands) and the FIFOs carry their own assertions.
 
+The shared macros of the bank array carry the following assertions (bank, front and core
+checkers).
+
+- No store read is granted in a cycle with a core macro read, and one is granted in
+  every other cycle that has a store read request.
+- Every granted store read is captured in the next cycle, and a request holds until it
+  is granted.
+- No store row is written while LOADED is set, a job holds the buffer or the core
+  decodes, and the core writes only while a job holds it.
+- LLR writes stay in macro rows 0 to 14 and store writes in rows 15 to 31, and every
+  macro read or write has a client.
+- A stream's last store row is written with its TLAST beat, and every row is written
+  before the job takes the buffer and before the first store read.
+- Every store and LLR read returns the last row written there (shadow copies).
+- An LLR row is written one cycle after its execute cycle with a reference count of
+  one, no remap falls between the two, and the second bypass is taken exactly when a
+  read issued in the write cycle hits the written row.
+
 5 Coverage
 ==========
 
@@ -121,7 +152,9 @@ and PBCH decoded, list sizes 1, 2, 3, 4 and 8, puncturing, shortening, repetitio
 repetition beyond 3N, each record status, a shared hypothesis, the budget reached, the
 output held (also inside a record), a refused push and refused STARTs, stream overflow,
 DISCARD, W1C meeting an event, reset in a job, early stop with one and with several
-paths, rate-1 forks and bits, rate-0 nodes and ties at the prune.
+paths, rate-1 forks and bits, rate-0 nodes, ties at the prune, a store read denied by a
+core read, a store read granted while the core decodes, a stream ending in the middle of
+a store row and a read of the last store row.
 
 6 Formal
 ========
@@ -143,7 +176,10 @@ Unit                       Properties and method
 ``hfs_chan_buffer``        ownership set by ``fill_done`` and cleared by ``release_buf``, reads
                            return the data written before ``fill_done``; k-induction, k = 4
 ``hfs_cce_buffer``         ``s_axis_tready`` rule, LOADED, RECEIVING and CCE_COUNT against a
-                           reference, one STREAM_ERR at beat 433; k-induction, k = 4
+                           reference, one STREAM_ERR at beat 433, store row writes with
+                           their zero padding, the grant rule and the read data after a
+                           grant, against a store model whose read port the core takes at
+                           will; k-induction, k = 4
 ``hfs_regs``               ``pready``, every ``pslverr`` cause, locks, commands, W1C with
                            the event winning, registered ``irq``; k-induction, k = 6
 ``hfs_search_scheduler``   one record per descriptor in order, budget, hypotheses in queue
@@ -158,8 +194,9 @@ properties are about.
 7 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
-``shuf`` over the unit files, half in control logic. Each is applied to its own copy of
+``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults. The first 30 were drawn
+once with ``shuf`` over the unit files, half in control logic, and two more were drawn
+in the bank array when it was added, one in control logic and one in the datapath. Each is applied to its own copy of
 the tree and run against the test named in its row. A build error or a time-out is not
 counted as a kill. At most two survivors may be waived, each with its reason in the
 table.
