@@ -18,13 +18,15 @@ VERILATOR    := verilator
 SLANG        := slang
 YOSYS        := yosys
 TEST_TIMEOUT := 1800
+JOBS         := $(shell nproc)
 
 # ----------------------------------------------------------------------------
 # Test list
 # ----------------------------------------------------------------------------
-# Each entry is <bench>/<test>.<seed>. It runs as build/<bench>/sim with
-# +test=<test> +seed=<seed> and logs to build/<bench>/<test>.<seed>.log. The
-# seed must be above 0, because Verilator draws a fresh seed for 0.
+# Each entry is <bench>/<test>.<seed>. It runs as build/coverage/<bench>/sim
+# with +test=<test> +seed=<seed> and logs to
+# build/coverage/<bench>/<test>.<seed>.log. The seed must be above 0, because
+# Verilator draws a fresh seed for 0.
 
 include dv/model/model.mk
 include dv/tb/code/tb.mk
@@ -118,39 +120,77 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# Every log is removed first and the runs keep going past failures. A test
-# passes when its last line, skipping the lines Verilator adds at $finish, is
-# TEST PASSED or a closing count with no failure. A missing binary or log counts as a failure.
+# Every Verilator bench is built once with line and user coverage under
+# $(COVERAGE)/<bench>/, and every test runs once there, writing its log and
+# its coverage data side by side. make test judges these runs and make
+# coverage merges their data, so make test coverage runs each test once. With
+# TEST_COVERAGE empty the benches are built without coverage under
+# $(BUILD)/<bench>/ and the runs log there, which is how the mutants run.
+#
+# The runs target removes every log first, builds all benches, then starts
+# the runs and the script checks, JOBS at a time, and keeps going past
+# failures. A test passes when its last line, skipping the lines Verilator
+# adds at $finish, is TEST PASSED or a closing count with no failure. A
+# missing binary or log counts as a failure.
 
 VERILATOR_FLAGS := --binary -j 2 --timing --assert -Wall \
 	--x-assign unique --x-initial unique
 CFLAGS          := -std=c11 -O2 -Wall -Wextra -Werror
 
-TEST_LOGS := $(addprefix $(BUILD)/,$(addsuffix .log,$(TESTS)))
-BENCHES   := $(sort $(foreach test,$(TESTS),$(firstword $(subst /, ,$(test)))))
+# Coverage counters keep Verilator from splitting vectors that are built bit
+# by bit, so it reports UNOPTFLAT on them. The warning is about speed only.
 
-test:
-	@rm -f $(TEST_LOGS) $(addprefix $(BUILD)/script/,$(addsuffix .log,$(SCRIPT_TESTS)))
+COVERAGE        := $(BUILD)/coverage
+COVERAGE_VFLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+TEST_COVERAGE   := yes
+RUNS            := $(if $(TEST_COVERAGE),$(COVERAGE),$(BUILD))
+
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+unique  = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+
+test_bench = $(firstword $(subst /, ,$(1)))
+test_name  = $(basename $(notdir $(1)))
+test_seed  = $(patsubst .%,%,$(suffix $(notdir $(1))))
+
+# The top-level benches come last in the list and build and run longest, so
+# the runs start from the end of the list.
+BENCHES     := $(call unique,$(foreach test,$(TESTS),$(call test_bench,$(test))))
+RUN_ORDER   := $(call reverse,$(TESTS))
+RUN_LOGS    := $(addprefix $(RUNS)/,$(addsuffix .log,$(TESTS)))
+RUN_DATA    := $(RUN_LOGS:.log=.dat)
+RUN_SIMS    := $(addprefix $(RUNS)/,$(addsuffix /sim,$(call reverse,$(BENCHES))))
+SCRIPT_LOGS := $(addprefix $(BUILD)/script/,$(addsuffix .log,$(SCRIPT_TESTS)))
+
+.PHONY: runs
+
+runs:
+	@rm -f $(RUN_LOGS) $(RUN_DATA) $(SCRIPT_LOGS)
 	@mkdir -p $(BUILD)/script
-	@$(MAKE) --no-print-directory -k $(addprefix run/,$(TESTS)) || true
-	@for check in $(SCRIPT_TESTS); do \
-	  echo "run: script/$$check"; \
-	  $(MAKE) --no-print-directory script/$$check > $(BUILD)/script/$$check.log 2>&1 \
-	    || echo "exit status $$?" >> $(BUILD)/script/$$check.log; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(RUN_SIMS) || true
+	@goals="$(addprefix script-run/,$(SCRIPT_TESTS))"; \
+	for test in $(RUN_ORDER); do \
+	  if [ -x $(RUNS)/$${test%%/*}/sim ]; then goals="$$goals run/$$test"; fi; \
+	done; \
+	if [ -n "$${goals// /}" ]; then \
+	  $(MAKE) --no-print-directory -k -j $(JOBS) $$goals || true; \
+	fi
+
+test: runs
 	@passed=0; failed=0; \
 	for check in $(SCRIPT_TESTS); do \
 	  log=$(BUILD)/script/$$check.log; \
-	  if grep -v -e '^- ' -e '^make' $$log | tail -n 1 | grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$$'; then \
+	  if [ ! -f $$log ]; then \
+	    echo "FAIL script/$$check: no log"; failed=$$((failed + 1)); \
+	  elif grep -v -e '^- ' -e '^make' $$log | tail -n 1 | grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$$'; then \
 	    echo "PASS script/$$check"; passed=$$((passed + 1)); \
 	  else \
 	    echo "FAIL script/$$check: see $$log"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	for test in $(TESTS); do \
-	  bench=$${test%%/*}; log=$(BUILD)/$$test.log; \
-	  if [ ! -x $(BUILD)/$$bench/sim ]; then \
-	    echo "FAIL $$test: no binary, see $(BUILD)/$$bench/build.log"; failed=$$((failed + 1)); \
+	  bench=$${test%%/*}; log=$(RUNS)/$$test.log; \
+	  if [ ! -x $(RUNS)/$$bench/sim ]; then \
+	    echo "FAIL $$test: no binary, see $(RUNS)/$$bench/build.log"; failed=$$((failed + 1)); \
 	  elif [ ! -f $$log ]; then \
 	    echo "FAIL $$test: no log"; failed=$$((failed + 1)); \
 	  elif ! grep -v '^- ' $$log | tail -n 1 | grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$$'; then \
@@ -162,58 +202,60 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Bench build, Verilator or C
+# Bench build, Verilator or C, in folder $(2) with extra Verilator options
+# $(3). The old binary is removed first, so a failed build leaves none.
 define BENCH_RULES
-$(BUILD)/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(WAIVERS)
-	@mkdir -p $(BUILD)/$(1)
-	@echo "build: $(1)"
+$(2)/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(WAIVERS)
+	@mkdir -p $(2)/$(1)
+	@rm -f $$@
+	@echo "build: $(2)/$(1)"
 	@$$(if $$($(1)_TOP), \
-	  $(VERILATOR) $(VERILATOR_FLAGS) --top-module $$($(1)_TOP) \
-	    -Mdir $(BUILD)/$(1)/obj -o ../sim $$($(1)_FLAGS) $(WAIVERS) \
+	  $(VERILATOR) $(VERILATOR_FLAGS) $(3) --top-module $$($(1)_TOP) \
+	    -Mdir $(2)/$(1)/obj -o ../sim $$($(1)_FLAGS) $(WAIVERS) \
 	    $$($(1)_SRCS) $$($(1)_CSRCS), \
 	  $$(if $$($(1)_CSRCS), \
 	    $(CC) $(CFLAGS) -o $$@ $$($(1)_CSRCS) -lm, \
 	    { echo "bench $(1) has no sources"; false; })) \
-	  > $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
+	  > $(2)/$(1)/build.log 2>&1 || { tail -n 40 $(2)/$(1)/build.log; exit 1; }
 endef
 
 # Test run; a non-zero exit appends a line, so the log no longer passes
 define TEST_RULE
 .PHONY: run/$(1)
-run/$(1): $(BUILD)/$(2)/sim
+run/$(1): $(RUNS)/$(2)/sim
 	@echo "run: $(1)"
-	@timeout $(TEST_TIMEOUT) $(BUILD)/$(2)/sim +test=$(3) +seed=$(4) \
-	  $$(if $$($(2)_TOP),+verilator+rand+reset+2 +verilator+seed+$(4) +verilator+quiet) \
-	  $$($(2)_ARGS) > $(BUILD)/$(1).log 2>&1 \
-	  || echo "exit status $$$$?" >> $(BUILD)/$(1).log
+	@timeout $(TEST_TIMEOUT) $(RUNS)/$(2)/sim +test=$(3) +seed=$(4) \
+	  $$(if $$($(2)_TOP),+verilator+rand+reset+2 +verilator+seed+$(4) +verilator+quiet \
+	    $(if $(TEST_COVERAGE),+verilator+coverage+file+$(RUNS)/$(1).dat)) \
+	  $$($(2)_ARGS) > $(RUNS)/$(1).log 2>&1 \
+	  || echo "exit status $$$$?" >> $(RUNS)/$(1).log
 endef
 
-test_bench = $(firstword $(subst /, ,$(1)))
-test_name  = $(basename $(notdir $(1)))
-test_seed  = $(patsubst .%,%,$(suffix $(notdir $(1))))
+# Script check; a non-zero exit appends a line, as above
+define SCRIPT_RULE
+.PHONY: script-run/$(1)
+script-run/$(1):
+	@echo "run: script/$(1)"
+	@$(MAKE) --no-print-directory script/$(1) > $(BUILD)/script/$(1).log 2>&1 \
+	  || echo "exit status $$$$?" >> $(BUILD)/script/$(1).log
+endef
 
-$(foreach bench,$(BENCHES),$(eval $(call BENCH_RULES,$(bench))))
+$(foreach bench,$(BENCHES),$(eval $(call BENCH_RULES,$(bench),$(BUILD),)))
+$(foreach bench,$(BENCHES),$(eval $(call BENCH_RULES,$(bench),$(COVERAGE),$(COVERAGE_VFLAGS))))
+$(foreach check,$(SCRIPT_TESTS),$(eval $(call SCRIPT_RULE,$(check))))
 $(foreach test,$(TESTS), \
 	$(if $(filter-out 0,$(call test_seed,$(test))),,$(error test $(test) needs a seed above 0)) \
 	$(eval $(call TEST_RULE,$(test),$(call test_bench,$(test)),$(call test_name,$(test)),$(call test_seed,$(test)))))
 
-
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# Every Verilator bench of the suite is built again with line and user
-# coverage under $(BUILD)/coverage/<bench>/, and each run writes its data next
-# to its log. The report merges the data with verilator_coverage and counts
-# the line points of rtl/*.sv, which hold every branch arm. The unit benches
-# reach what the top level cannot, such as N = 32 and 64 in the decode core.
+# The report merges the coverage data of the test runs with
+# verilator_coverage and counts the line points of rtl/*.sv, which hold every
+# branch arm. The unit benches reach what the top level cannot, such as N = 32
+# and 64 in the decode core.
 
-# Coverage counters keep Verilator from splitting vectors that are built bit
-# by bit, so it reports UNOPTFLAT on them. The warning is about speed only.
-
-COVERAGE            := $(BUILD)/coverage
-COVERAGE_VFLAGS     := --coverage-line --coverage-user -Wno-UNOPTFLAT
 COVERAGE_MIN        := 90
-COVERAGE_JOBS       := 2
 COVERAGE_CHECKER    := rtl/checkers/hfs_cover_checker.sv
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_GENERATED  := rtl/hfs_polar_tables_pkg.sv
@@ -222,40 +264,11 @@ COVERAGE_TESTS      := $(filter $(addsuffix /%,$(COVERAGE_BENCHES)),$(TESTS))
 
 .PHONY: coverage
 
-coverage:
-	@rm -f $(foreach test,$(COVERAGE_TESTS),$(COVERAGE)/$(test).log $(COVERAGE)/$(test).dat)
-	@$(MAKE) --no-print-directory $(addprefix $(COVERAGE)/,$(addsuffix /sim,$(COVERAGE_BENCHES)))
-	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) \
-	  $(addprefix coverage-run/,$(COVERAGE_TESTS)) || true
+coverage: runs
+	@[ -n "$(TEST_COVERAGE)" ] || { echo "coverage: TEST_COVERAGE is empty, so the runs carry no data"; exit 1; }
 	@$(PYTHON) dv/coverage/coverage_report.py --build $(COVERAGE) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --checker $(COVERAGE_CHECKER) \
 	  $(addprefix --skip ,$(COVERAGE_GENERATED)) --minimum $(COVERAGE_MIN) $(COVERAGE_TESTS)
-
-# Bench build with coverage
-define COVERAGE_BENCH_RULES
-$(COVERAGE)/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(WAIVERS)
-	@mkdir -p $(COVERAGE)/$(1)
-	@echo "coverage build: $(1)"
-	@$(VERILATOR) $(VERILATOR_FLAGS) $(COVERAGE_VFLAGS) --top-module $$($(1)_TOP) \
-	  -Mdir $(COVERAGE)/$(1)/obj -o ../sim $$($(1)_FLAGS) $(WAIVERS) \
-	  $$($(1)_SRCS) $$($(1)_CSRCS) \
-	  > $(COVERAGE)/$(1)/build.log 2>&1 || { tail -n 40 $(COVERAGE)/$(1)/build.log; exit 1; }
-endef
-
-# Run with coverage; a non-zero exit appends a line, so the log no longer passes
-define COVERAGE_TEST_RULE
-.PHONY: coverage-run/$(1)
-coverage-run/$(1): $(COVERAGE)/$(2)/sim
-	@echo "coverage run: $(1)"
-	@timeout $(TEST_TIMEOUT) $(COVERAGE)/$(2)/sim +test=$(3) +seed=$(4) \
-	  +verilator+rand+reset+2 +verilator+seed+$(4) +verilator+quiet \
-	  +verilator+coverage+file+$(COVERAGE)/$(1).dat $$($(2)_ARGS) \
-	  > $(COVERAGE)/$(1).log 2>&1 || echo "exit status $$$$?" >> $(COVERAGE)/$(1).log
-endef
-
-$(foreach bench,$(COVERAGE_BENCHES),$(eval $(call COVERAGE_BENCH_RULES,$(bench))))
-$(foreach test,$(COVERAGE_TESTS), \
-	$(eval $(call COVERAGE_TEST_RULE,$(test),$(call test_bench,$(test)),$(call test_name,$(test)),$(call test_seed,$(test)))))
 
 # ----------------------------------------------------------------------------
 # Link level
@@ -317,64 +330,81 @@ pnr: flow-home
 # ----------------------------------------------------------------------------
 # Formal
 # ----------------------------------------------------------------------------
-# Each dv/formal/<unit>.sby runs its tasks in $(FORMAL)/<unit>_<task>/. A task
+# Each task of dv/formal/<unit>.sby runs as its own sby call in
+# $(FORMAL)/<unit>_<task>/, JOBS tasks at a time. Units with a longer sby
+# timeout start first, because they are expected to run longest. A task
 # passes only on sby's PASS, so FAIL, ERROR, UNKNOWN, TIMEOUT and a missing
 # status all fail, and so does a file without a [tasks] section. Each line
-# names the mode, engine and depth of its task: a k-induction proof states
-# its k, a bounded check its depth in cycles.
+# names the mode, engine and depth of its task: a k-induction proof states its
+# k, a bounded check its depth in cycles.
 
-FORMAL         := $(BUILD)/formal
-FORMAL_UNITS   := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_JOBS    := 2
-FORMAL_TIMEOUT := 900
-SBY            := sby
+FORMAL          := $(BUILD)/formal
+FORMAL_UNITS    := $(basename $(notdir $(shell \
+	for file in $(wildcard dv/formal/*.sby); do \
+	  echo "$$(awk '$$1 == "timeout" { print $$2; exit }' $$file) $$file"; \
+	done | sort -k 1,1nr | cut -d ' ' -f 2)))
+FORMAL_SBY_JOBS := 2
+FORMAL_TIMEOUT  := 900
+SBY             := sby
+
+formal_tasks = $(or $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' dv/formal/$(1).sby),untasked)
+FORMAL_TASKS = $(foreach unit,$(FORMAL_UNITS),$(addprefix $(unit)/,$(call formal_tasks,$(unit))))
 
 .PHONY: formal
 
 formal:
 	@mkdir -p $(FORMAL)
-	@for unit in $(FORMAL_UNITS); do \
-	  echo "formal: $$unit"; \
-	  rm -rf $(FORMAL)/$${unit}_*; \
-	  TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) \
-	    --prefix $(FORMAL)/$$unit dv/formal/$$unit.sby > $(FORMAL)/$$unit.log 2>&1 || true; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-run/,$(FORMAL_TASKS)) || true
 	@passed=0; failed=0; \
-	for unit in $(FORMAL_UNITS); do \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' dv/formal/$$unit.sby); \
-	  for task in $${tasks:-untasked}; do \
-	    run=$(FORMAL)/$${unit}_$$task; \
-	    status=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
-	    seconds=$$(cut -d ' ' -f 3 $$run/status 2>/dev/null || true); \
-	    mode=$$(awk '$$1 == "mode" { print $$2 }' $$run/config.sby 2>/dev/null); \
-	    depth=$$(awk '$$1 == "depth" { print $$2 }' $$run/config.sby 2>/dev/null); \
-	    engine=$$(sed -n '/^\[engines\]/{n;p;}' $$run/config.sby 2>/dev/null); \
-	    case "$$mode:$$engine" in \
-	      prove:abc*) kind="proof by $$engine" ;; \
-	      prove:*)    kind="proof by k-induction with k=$$depth, $$engine" ;; \
-	      bmc:*)      kind="bounded check to depth $$depth, $$engine" ;; \
-	      cover:*)    kind="covers within depth $$depth, $$engine" ;; \
-	      *)          kind="no result" ;; \
-	    esac; \
-	    if [ "$$status" = PASS ]; then \
-	      echo "PASS $$unit/$$task: $$kind, $${seconds}s"; passed=$$((passed + 1)); \
-	    else \
-	      echo "FAIL $$unit/$$task: $${status:-no status} ($$kind), see $$run/logfile.txt"; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  done; \
+	for unit_task in $(FORMAL_TASKS); do \
+	  run=$(FORMAL)/$${unit_task/\//_}; \
+	  status=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
+	  seconds=$$(cut -d ' ' -f 3 $$run/status 2>/dev/null || true); \
+	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$run/config.sby 2>/dev/null); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$run/config.sby 2>/dev/null); \
+	  engine=$$(sed -n '/^\[engines\]/{n;p;}' $$run/config.sby 2>/dev/null); \
+	  case "$$mode:$$engine" in \
+	    prove:abc*) kind="proof by $$engine" ;; \
+	    prove:*)    kind="proof by k-induction with k=$$depth, $$engine" ;; \
+	    bmc:*)      kind="bounded check to depth $$depth, $$engine" ;; \
+	    cover:*)    kind="covers within depth $$depth, $$engine" ;; \
+	    *)          kind="no result" ;; \
+	  esac; \
+	  if [ "$$status" = PASS ]; then \
+	    echo "PASS $$unit_task: $$kind, $${seconds}s"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL $$unit_task: $${status:-no status} ($$kind), see $$run/logfile.txt"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# One task; a file without tasks runs untasked and leaves no <unit>_untasked
+# status, so it fails as above.
+define FORMAL_RULE
+.PHONY: formal-run/$(1)/$(2)
+formal-run/$(1)/$(2):
+	@echo "formal: $(1)/$(2)"
+	@rm -rf $(FORMAL)/$(1)_$(2)
+	@TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_SBY_JOBS) \
+	  --prefix $(FORMAL)/$(1) dv/formal/$(1).sby $(filter-out untasked,$(2)) \
+	  > $(FORMAL)/$(1)_$(2).log 2>&1 || true
+endef
+
+$(foreach unit_task,$(FORMAL_TASKS), \
+	$(eval $(call FORMAL_RULE,$(firstword $(subst /, ,$(unit_task))),$(lastword $(subst /, ,$(unit_task))))))
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Every row of the table is a deliberate bug, applied to its own copy of the
-# tree under $(BUILD)/mutants/<id>/ and run there against its test.
+# tree under $(BUILD)/mutants/<id>/ and run there against its test. A
+# Verilator build compiles two files at a time, so the runner starts at most
+# half of JOBS builds at once.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_JOBS  := 4
+MUTANT_JOBS  := $(JOBS)
 
 .PHONY: mutants
 

@@ -27,6 +27,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -945,17 +946,58 @@ def copy_tree(source, target, names):
         shutil.copy2(source / name, destination)
 
 
+class Slots:
+    """CPU slots shared by builds and runs, granted to the costliest waiter first."""
+
+    def __init__(self, count):
+        self.free = count
+        self.count = count
+        self.waiting = []
+        self.order = 0
+        self.lock = threading.Lock()
+
+    def acquire(self, weight, priority):
+        weight = min(weight, self.count)
+        event = threading.Event()
+        with self.lock:
+            self.order += 1
+            self.waiting.append((-priority, self.order, weight, event))
+            self.waiting.sort()
+            self._grant()
+        event.wait()
+        return weight
+
+    def release(self, weight):
+        with self.lock:
+            self.free += weight
+            self._grant()
+
+    def _grant(self):
+        # A waiter that does not fit lets a smaller one behind it go first.
+        for entry in list(self.waiting):
+            weight, event = entry[2], entry[3]
+            if weight <= self.free:
+                self.free -= weight
+                self.waiting.remove(entry)
+                event.set()
+
+
 class Runner:
+    # A Verilator build compiles two files at a time (-j 2 in the flags).
+    BUILD_WEIGHT = 2
+
     def __init__(self, arguments, table):
         self.table = table
         self.build = pathlib.Path(arguments.build).resolve()
-        self.jobs = arguments.jobs
+        self.jobs = max(1, arguments.jobs)
+        self.slots = Slots(self.jobs)
         self.run_limit = arguments.run_timeout
         self.tree = self.build / "tree"
         self.names = []
         self.flags = ""
         self.build_folder = "build"
         self.baseline = {}
+        self.build_seconds = {}
 
     # Snapshot and baseline
 
@@ -968,37 +1010,51 @@ class Runner:
         self.build_folder = make_variable(self.tree, "BUILD") or "build"
         return set(make_variable(self.tree, "TESTS").split())
 
-    def make_test(self, folder, test, run_limit, log, limit):
-        command = ["make", "--no-print-directory", f"TESTS={test}",
-                   f"TEST_TIMEOUT={run_limit}",
-                   f"VERILATOR_FLAGS={self.flags} -Wno-lint -Wno-style", "test"]
-        expired, seconds = run_limited(command, folder, limit, log)
+    def make_options(self):
+        # Mutants build without coverage and run no script checks, so a
+        # make call builds one bench or runs one test and nothing else.
+        return ["--no-print-directory", "TEST_COVERAGE=", "SCRIPT_TESTS=",
+                f"VERILATOR_FLAGS={self.flags} -Wno-lint -Wno-style"]
+
+    def simulator(self, folder, bench):
+        return folder / self.build_folder / bench / "sim"
+
+    def make_build(self, folder, bench, log, limit, priority):
+        target = f"{self.build_folder}/{bench}/sim"
+        command = ["make", *self.make_options(), target]
+        weight = self.slots.acquire(self.BUILD_WEIGHT, priority)
+        try:
+            expired, seconds = run_limited(command, folder, limit, log)
+        finally:
+            self.slots.release(weight)
+        return expired, seconds
+
+    def make_test(self, folder, test, run_limit, log, limit, priority):
+        command = ["make", *self.make_options(), f"TESTS={test}",
+                   f"TEST_TIMEOUT={run_limit}", "test"]
+        weight = self.slots.acquire(1, priority)
+        try:
+            expired, seconds = run_limited(command, folder, limit, log)
+        finally:
+            self.slots.release(weight)
         return expired, seconds, pathlib.Path(log).read_text(errors="replace")
 
-    def run_baseline(self, tests):
-        folder = self.build / "base"
-        copy_tree(self.tree, folder, self.names)
-        benches = {}
-        for test in sorted(tests):
-            benches.setdefault(test.split("/")[0], []).append(test)
-
-        def bench_baseline(bench_tests):
-            results = {}
-            for test in bench_tests:
-                log = folder / f"make.{test.replace('/', '_')}.log"
-                expired, total, text = self.make_test(folder, test, 7200, log, 10800)
-                passed = not expired and f"PASS {test}" in text.splitlines()
-                run_seconds = total
-                if passed:
-                    # A second run skips the build and times the test alone.
-                    expired, run_seconds, text = self.make_test(folder, test, 7200, log, 10800)
-                    passed = not expired and f"PASS {test}" in text.splitlines()
-                results[test] = (passed, total, run_seconds)
-            return results
-
-        with concurrent.futures.ThreadPoolExecutor(self.jobs) as pool:
-            for results in pool.map(bench_baseline, benches.values()):
-                self.baseline.update(results)
+    def bench_baseline(self, folder, bench, tests, priority):
+        """Build one bench of the unmutated copy, then time each of its tests."""
+        log = folder / f"make.{bench}.build.log"
+        expired, build_seconds = self.make_build(folder, bench, log, 10800, priority)
+        self.build_seconds[bench] = build_seconds
+        results = {}
+        for test in tests:
+            if expired or not self.simulator(folder, bench).is_file():
+                results[test] = (False, build_seconds, 0.0)
+                continue
+            log = folder / f"make.{test.replace('/', '_')}.log"
+            expired_run, run_seconds, text = self.make_test(folder, test, 7200, log, 10800,
+                                                            priority)
+            passed = not expired_run and f"PASS {test}" in text.splitlines()
+            results[test] = (passed, build_seconds, run_seconds)
+        return results
 
     # One mutant
 
@@ -1032,6 +1088,13 @@ class Runner:
                 return True
         return False
 
+    def build_error(self, folder, bench):
+        build_log = folder / self.build_folder / bench / "build.log"
+        text = build_log.read_text(errors="replace") if build_log.is_file() else ""
+        first = next((line for line in text.splitlines()
+                      if re.match(r"%(Error|Warning)", line)), "see make-build.log")
+        return "build error", first.strip()[:100]
+
     def run_row(self, row):
         folder = self.build / row["id"]
         copy_tree(self.tree, folder, self.names)
@@ -1039,10 +1102,21 @@ class Runner:
         if problem:
             return "stale", problem
         test = row["test"]
+        bench = test.split("/")[0]
         passed, build_seconds, run_seconds = self.baseline[test]
         run_limit = self.run_limit or max(60, math.ceil(10 * run_seconds))
-        limit = run_limit + max(900, math.ceil(4 * build_seconds))
-        expired, _, text = self.make_test(folder, test, run_limit, folder / "make.log", limit)
+        build_limit = max(900, math.ceil(4 * build_seconds))
+
+        # Build once, then run the one test of the row
+        expired, _ = self.make_build(folder, bench, folder / "make-build.log", build_limit,
+                                     build_seconds)
+        if expired:
+            return "timeout", f"build stopped after {build_limit} s"
+        if not self.simulator(folder, bench).is_file():
+            return self.build_error(folder, bench)
+        limit = run_limit + 120
+        expired, _, text = self.make_test(folder, test, run_limit, folder / "make.log", limit,
+                                          run_seconds)
         if expired:
             return "timeout", f"make stopped after {limit} s"
         verdicts = [line for line in text.splitlines()
@@ -1054,12 +1128,7 @@ class Runner:
                 return "not compiled", f"{row['file']} is not a source of the bench"
             return "survived", ""
         if "no binary" in verdicts[-1]:
-            bench = test.split("/")[0]
-            build_log = folder / self.build_folder / bench / "build.log"
-            text = build_log.read_text(errors="replace") if build_log.is_file() else ""
-            first = next((line for line in text.splitlines()
-                          if re.match(r"%(Error|Warning)", line)), "see make.log")
-            return "build error", first.strip()[:100]
+            return self.build_error(folder, bench)
         log = folder / self.build_folder / f"{test}.log"
         if not log.is_file():
             return "error", "no test log"
@@ -1108,26 +1177,40 @@ def command_run(arguments):
         if row["test"] != NO_TEST and row["test"] not in known_tests:
             results[row["id"]] = ("error", "unknown test")
 
-    tests = {row["test"] for row in runnable}
-    print(f"mutants: baseline of {len(tests)} tests in {runner.build / 'base'}", flush=True)
-    runner.run_baseline(tests)
-    for test in sorted(tests):
-        passed, build_seconds, run_seconds = runner.baseline[test]
-        state = "passes" if passed else "FAILS"
-        print(f"mutants: baseline {test} {state} ({build_seconds:.0f} s, "
-              f"run {run_seconds:.0f} s)", flush=True)
-    queue = []
+    # Each bench is built once unmutated and its tests timed. The mutants of a
+    # bench start as soon as its baseline is known, costliest build first.
+    benches = {}
     for row in runnable:
-        if runner.baseline[row["test"]][0]:
-            queue.append(row)
-        else:
-            results[row["id"]] = ("baseline fails", "the unmutated test fails")
-
-    print(f"mutants: {len(queue)} mutants, {runner.jobs} at a time", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(runner.jobs) as pool:
-        futures = {pool.submit(runner.run_row, row): row for row in queue}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
+        benches.setdefault(row["test"].split("/")[0], []).append(row)
+    base = runner.build / "base"
+    copy_tree(runner.tree, base, runner.names)
+    print(f"mutants: baseline of {len(benches)} benches in {base}, "
+          f"{runner.jobs} slots", flush=True)
+    threads = len(benches) + len(runnable)
+    with concurrent.futures.ThreadPoolExecutor(max(1, threads)) as pool:
+        baselines = {
+            pool.submit(runner.bench_baseline, base, bench,
+                        sorted({row["test"] for row in bench_rows}), len(bench_rows)): bench
+            for bench, bench_rows in benches.items()}
+        mutants = {}
+        for future in concurrent.futures.as_completed(baselines):
+            bench = baselines[future]
+            try:
+                runner.baseline.update(future.result())
+            except Exception as error:
+                print(f"mutants: baseline of {bench} failed: {type(error).__name__}: {error}")
+            for test in sorted({row["test"] for row in benches[bench]}):
+                passed, build_seconds, run_seconds = runner.baseline.get(test, (False, 0, 0))
+                state = "passes" if passed else "FAILS"
+                print(f"mutants: baseline {test} {state} (build {build_seconds:.0f} s, "
+                      f"run {run_seconds:.0f} s)", flush=True)
+            for row in benches[bench]:
+                if runner.baseline.get(row["test"], (False,))[0]:
+                    mutants[pool.submit(runner.run_row, row)] = row
+                else:
+                    results[row["id"]] = ("baseline fails", "the unmutated test fails")
+        for future in concurrent.futures.as_completed(mutants):
+            row = mutants[future]
             try:
                 results[row["id"]] = future.result()
             except Exception as error:
