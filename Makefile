@@ -129,9 +129,11 @@ elab:
 #
 # The runs target removes every log first, builds all benches, then starts
 # the runs and the script checks, JOBS at a time, and keeps going past
-# failures. A test passes when its last line, skipping the lines Verilator
-# adds at $finish, is TEST PASSED or a closing count with no failure. A
-# missing binary or log counts as a failure.
+# failures. The generated headers in the benches' dependencies are made
+# before the benches, because a bench that waits for one loses its place in
+# the build order. A test passes when its last line, skipping the lines
+# Verilator adds at $finish, is TEST PASSED or a closing count with no
+# failure. A missing binary or log counts as a failure.
 
 VERILATOR_FLAGS := --binary -j 2 --timing --assert -Wall \
 	--x-assign unique --x-initial unique
@@ -159,6 +161,7 @@ RUN_ORDER   := $(call reverse,$(TESTS))
 RUN_LOGS    := $(addprefix $(RUNS)/,$(addsuffix .log,$(TESTS)))
 RUN_DATA    := $(RUN_LOGS:.log=.dat)
 RUN_SIMS    := $(addprefix $(RUNS)/,$(addsuffix /sim,$(call reverse,$(BENCHES))))
+RUN_DEPS     = $(sort $(foreach bench,$(BENCHES),$($(bench)_DEPS)))
 SCRIPT_LOGS := $(addprefix $(BUILD)/script/,$(addsuffix .log,$(SCRIPT_TESTS)))
 
 .PHONY: runs
@@ -166,6 +169,7 @@ SCRIPT_LOGS := $(addprefix $(BUILD)/script/,$(addsuffix .log,$(SCRIPT_TESTS)))
 runs:
 	@rm -f $(RUN_LOGS) $(RUN_DATA) $(SCRIPT_LOGS)
 	@mkdir -p $(BUILD)/script
+	@$(MAKE) --no-print-directory -s -k -j $(JOBS) $(RUN_DEPS) || true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(RUN_SIMS) || true
 	@goals="$(addprefix script-run/,$(SCRIPT_TESTS))"; \
 	for test in $(RUN_ORDER); do \

@@ -950,7 +950,8 @@ class Slots:
     """CPU slots shared by builds and runs, granted to the costliest waiter first."""
 
     def __init__(self, count):
-        self.free = count
+        # No slot is free before open(), so the first waiters are ranked too.
+        self.free = 0
         self.count = count
         self.waiting = []
         self.order = 0
@@ -966,6 +967,11 @@ class Slots:
             self._grant()
         event.wait()
         return weight
+
+    def open(self):
+        with self.lock:
+            self.free = self.count
+            self._grant()
 
     def release(self, weight):
         with self.lock:
@@ -985,6 +991,7 @@ class Slots:
 class Runner:
     # A Verilator build compiles two files at a time (-j 2 in the flags).
     BUILD_WEIGHT = 2
+    RUN_PRIORITY = 1e6
 
     def __init__(self, arguments, table):
         self.table = table
@@ -1032,7 +1039,8 @@ class Runner:
     def make_test(self, folder, test, run_limit, log, limit, priority):
         command = ["make", *self.make_options(), f"TESTS={test}",
                    f"TEST_TIMEOUT={run_limit}", "test"]
-        weight = self.slots.acquire(1, priority)
+        # Runs go ahead of builds, because they are short and end a row.
+        weight = self.slots.acquire(1, self.RUN_PRIORITY + priority)
         try:
             expired, seconds = run_limited(command, folder, limit, log)
         finally:
@@ -1192,6 +1200,10 @@ def command_run(arguments):
             pool.submit(runner.bench_baseline, base, bench,
                         sorted({row["test"] for row in bench_rows}), len(bench_rows)): bench
             for bench, bench_rows in benches.items()}
+        while len(runner.slots.waiting) + sum(future.done() for future in baselines) \
+                < len(baselines):
+            time.sleep(0.1)
+        runner.slots.open()
         mutants = {}
         for future in concurrent.futures.as_completed(baselines):
             bench = baselines[future]
