@@ -129,7 +129,8 @@ elab:
 #
 # The runs target removes every log first, builds all benches, then starts
 # the runs and the script checks, JOBS at a time, and keeps going past
-# failures. The generated headers in the benches' dependencies are made
+# failures. Every sub-make is given its goals explicitly and is skipped when
+# it has none, because a bare make would run the default goal and recurse. The generated headers in the benches' dependencies are made
 # before the benches, because a bench that waits for one loses its place in
 # the build order. A test passes when its last line, skipping the lines
 # Verilator adds at $finish, is TEST PASSED or a closing count with no
@@ -169,8 +170,8 @@ SCRIPT_LOGS := $(addprefix $(BUILD)/script/,$(addsuffix .log,$(SCRIPT_TESTS)))
 runs:
 	@rm -f $(RUN_LOGS) $(RUN_DATA) $(SCRIPT_LOGS)
 	@mkdir -p $(BUILD)/script
-	@$(MAKE) --no-print-directory -s -k -j $(JOBS) $(RUN_DEPS) || true
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(RUN_SIMS) || true
+	@$(if $(RUN_DEPS),$(MAKE) --no-print-directory -s -k -j $(JOBS) $(RUN_DEPS) || true)
+	@$(if $(RUN_SIMS),$(MAKE) --no-print-directory -k -j $(JOBS) $(RUN_SIMS) || true)
 	@goals="$(addprefix script-run/,$(SCRIPT_TESTS))"; \
 	for test in $(RUN_ORDER); do \
 	  if [ -x $(RUNS)/$${test%%/*}/sim ]; then goals="$$goals run/$$test"; fi; \
@@ -204,7 +205,7 @@ test: runs
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # Bench build, Verilator or C, in folder $(2) with extra Verilator options
 # $(3). The old binary is removed first, so a failed build leaves none.
@@ -358,7 +359,8 @@ FORMAL_TASKS = $(foreach unit,$(FORMAL_UNITS),$(addprefix $(unit)/,$(call formal
 
 formal:
 	@mkdir -p $(FORMAL)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-run/,$(FORMAL_TASKS)) || true
+	@$(if $(FORMAL_TASKS),$(MAKE) --no-print-directory -k -j $(JOBS) \
+	  $(addprefix formal-run/,$(FORMAL_TASKS)) || true)
 	@passed=0; failed=0; \
 	for unit_task in $(FORMAL_TASKS); do \
 	  run=$(FORMAL)/$${unit_task/\//_}; \
@@ -382,7 +384,7 @@ formal:
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # One task; a file without tasks runs untasked and leaves no <unit>_untasked
 # status, so it fails as above.

@@ -1153,6 +1153,28 @@ class Runner:
         return "killed", reason.strip()[:100]
 
 
+def start_mutants(runner, pool, future, bench, rows, mutants, results):
+    """Record the baseline of one bench and submit the mutants it allows."""
+    try:
+        runner.baseline.update(future.result())
+    except Exception as error:
+        print(f"mutants: baseline of {bench} failed: {type(error).__name__}: {error}")
+    for test in sorted({row["test"] for row in rows}):
+        passed, build_seconds, run_seconds = runner.baseline.get(test, (False, 0, 0))
+        state = "passes" if passed else "FAILS"
+        print(f"mutants: baseline {test} {state} (build {build_seconds:.0f} s, "
+              f"run {run_seconds:.0f} s)", flush=True)
+    started = set()
+    for row in rows:
+        if runner.baseline.get(row["test"], (False,))[0]:
+            submitted = pool.submit(runner.run_row, row)
+            mutants[submitted] = row
+            started.add(submitted)
+        else:
+            results[row["id"]] = ("baseline fails", "the unmutated test fails")
+    return started
+
+
 def command_run(arguments):
     table = Table(arguments.table)
     if not table.path.is_file():
@@ -1205,29 +1227,21 @@ def command_run(arguments):
             time.sleep(0.1)
         runner.slots.open()
         mutants = {}
-        for future in concurrent.futures.as_completed(baselines):
-            bench = baselines[future]
-            try:
-                runner.baseline.update(future.result())
-            except Exception as error:
-                print(f"mutants: baseline of {bench} failed: {type(error).__name__}: {error}")
-            for test in sorted({row["test"] for row in benches[bench]}):
-                passed, build_seconds, run_seconds = runner.baseline.get(test, (False, 0, 0))
-                state = "passes" if passed else "FAILS"
-                print(f"mutants: baseline {test} {state} (build {build_seconds:.0f} s, "
-                      f"run {run_seconds:.0f} s)", flush=True)
-            for row in benches[bench]:
-                if runner.baseline.get(row["test"], (False,))[0]:
-                    mutants[pool.submit(runner.run_row, row)] = row
-                else:
-                    results[row["id"]] = ("baseline fails", "the unmutated test fails")
-        for future in concurrent.futures.as_completed(mutants):
-            row = mutants[future]
-            try:
-                results[row["id"]] = future.result()
-            except Exception as error:
-                results[row["id"]] = ("error", f"{type(error).__name__}: {error}")
-            print(f"mutants: {row['id']} {results[row['id']][0]}", flush=True)
+        waiting = set(baselines)
+        while waiting:
+            done, waiting = concurrent.futures.wait(
+                waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in baselines:
+                    waiting |= start_mutants(runner, pool, future, baselines[future],
+                                             benches[baselines[future]], mutants, results)
+                    continue
+                row = mutants[future]
+                try:
+                    results[row["id"]] = future.result()
+                except Exception as error:
+                    results[row["id"]] = ("error", f"{type(error).__name__}: {error}")
+                print(f"mutants: {row['id']} {results[row['id']][0]}", flush=True)
 
     report(rows, results, runner.build, problems)
 
