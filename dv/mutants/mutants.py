@@ -1004,7 +1004,6 @@ class Runner:
         self.flags = ""
         self.build_folder = "build"
         self.baseline = {}
-        self.build_seconds = {}
 
     # Snapshot and baseline
 
@@ -1051,7 +1050,6 @@ class Runner:
         """Build one bench of the unmutated copy, then time each of its tests."""
         log = folder / f"make.{bench}.build.log"
         expired, build_seconds = self.make_build(folder, bench, log, 10800, priority)
-        self.build_seconds[bench] = build_seconds
         results = {}
         for test in tests:
             if expired or not self.simulator(folder, bench).is_file():
