@@ -386,15 +386,17 @@ formal:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
-# One task; a file without tasks runs untasked and leaves no <unit>_untasked
-# status, so it fails as above.
+# One task in a folder of its own. The folder also holds the task's status
+# database, because tasks of one unit that share sby's default database can
+# meet in it and fail with an I/O error. A file without tasks runs untasked and
+# leaves no <unit>_untasked status, so it fails as above.
 define FORMAL_RULE
 .PHONY: formal-run/$(1)/$(2)
 formal-run/$(1)/$(2):
 	@echo "formal: $(1)/$(2)"
 	@rm -rf $(FORMAL)/$(1)_$(2)
 	@TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_SBY_JOBS) \
-	  --prefix $(FORMAL)/$(1) dv/formal/$(1).sby $(filter-out untasked,$(2)) \
+	  -d $(FORMAL)/$(1)_$(2) dv/formal/$(1).sby $(filter-out untasked,$(2)) \
 	  > $(FORMAL)/$(1)_$(2).log 2>&1 || true
 endef
 
