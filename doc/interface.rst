@@ -367,7 +367,8 @@ hypothesis in ``CNT_DECODED``, or one record in ``CNT_INVALID``.
 
 Each record is one packet on the output stream. The first beat is the header. A FOUND
 record is followed by ceil(A/64) payload beats. ``m_axis_tlast`` is high on the last
-beat of each record. The header fields are listed below.
+beat of each record and low while ``m_axis_tvalid`` is low. The header fields are listed
+below.
 
 =======  ================  ==========================================================
 Bits     Field             Value

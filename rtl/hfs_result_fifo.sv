@@ -62,9 +62,11 @@ module hfs_result_fifo
       .rdata(head)
   );
 
-  // Low through the whole reset, including its first cycle.
+  // Low through the whole reset, including its first cycle. TLAST is gated
+  // with TVALID, because the storage has no reset and its head is unknown
+  // until the first record arrives.
   assign m_axis_tvalid = rst_n && (count_q != '0);
   assign m_axis_tdata  = head[OUT_BEAT_W-1:0];
-  assign m_axis_tlast  = head[OUT_BEAT_W];
+  assign m_axis_tlast  = m_axis_tvalid && head[OUT_BEAT_W];
 
 endmodule

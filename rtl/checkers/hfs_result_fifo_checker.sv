@@ -60,6 +60,10 @@ module hfs_result_fifo_checker
   a_tvalid_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
 
+  // Checked in reset too, so the output is known from the first cycle
+  a_tlast_needs_tvalid :
+  assert property (@(posedge clk) m_axis_tlast |-> m_axis_tvalid);
+
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
