@@ -23,9 +23,15 @@ module tb_top;
 
   tb_top_if ports (.clk(clk));
 
+  // A synthesized netlist has no parameters, so the gate-level build
+  // instantiates it bare. PARAM.L_MAX still has to match L_MAX.
+`ifdef HFS_GATE_LEVEL
+  hfs_top u_dut (
+`else
   hfs_top #(
       .L_MAX(L_MAX)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (ports.rst_n),
       .paddr        (ports.paddr),
