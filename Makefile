@@ -314,6 +314,8 @@ pnr: flow-home
 	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) finish
 	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),pnr)
 
+include dv/gl/gl.mk
+
 # ----------------------------------------------------------------------------
 # Formal
 # ----------------------------------------------------------------------------

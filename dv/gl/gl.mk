@@ -1,0 +1,87 @@
+# ----------------------------------------------------------------------------
+# gl.mk : gate-level checks of the synthesized netlist
+# ----------------------------------------------------------------------------
+# Included by the top Makefile after its synthesis rules. Neither target runs
+# in CI, because both need the netlist that make synth leaves behind. Point
+# GL_NETLIST at another run's netlist to check that one instead.
+
+GL_NETLIST  ?= $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+GL_L_MAX    ?= $(SYNTH_L_MAX)
+GL_TEST     ?= job_blind_l2
+GL_SEED     ?= 1
+GL_TIMEOUT  ?= 7200
+GL_BUILD    := $(BUILD)/gl
+GL_CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_MODELS   := $(sort $(wildcard $(GL_CELLS)/*RVT*.v)) $(GL_CELLS)/empty.v
+IVERILOG    := iverilog
+VVP         := vvp
+
+.PHONY: gl-test gl-reset gl-inputs
+
+gl-inputs:
+	@test -f "$(GL_NETLIST)" || { echo "gl: no netlist at $(GL_NETLIST), run make synth or set GL_NETLIST"; exit 1; }
+	@test -f "$(GL_CELLS)/empty.v" || { echo "gl: no ASAP7 cell models in $(GL_CELLS), check FLOW_HOME"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Top-level test on the netlist
+# ----------------------------------------------------------------------------
+# The bench is the top-level one with the RTL replaced by the netlist and the
+# package that the bench itself imports. The bound checkers reach into RTL
+# internals, so they are left out. Verilator runs the cell models two-state,
+# from the random initial state of the RTL tests.
+
+GL_TOP_SRCS := \
+	$(MACRO_MODEL) \
+	$(GL_MODELS) \
+	$(GL_NETLIST) \
+	rtl/hfs_pkg.sv \
+	$(filter-out $(MACRO_MODEL) $(TOP_RTL_SRCS) rtl/checkers/%,$(top_SRCS))
+
+GL_TOP_FLAGS := --binary -j 2 --timing --assert \
+	--x-assign unique --x-initial unique \
+	+define+HFS_GATE_LEVEL -GL_MAX=$(GL_L_MAX) \
+	--top-module $(top_TOP) $(top_FLAGS) dv/gl/gl.vlt
+
+$(GL_BUILD)/top/sim: $(GL_TOP_SRCS) $(top_CSRCS) $(top_DEPS) dv/gl/gl.vlt | gl-inputs
+	@mkdir -p $(GL_BUILD)/top
+	@echo "gl build: $(top_TOP) on $(GL_NETLIST), bound checkers left out"
+	@$(VERILATOR) $(GL_TOP_FLAGS) -Mdir $(GL_BUILD)/top/obj -o ../sim \
+	  $(GL_TOP_SRCS) $(top_CSRCS) \
+	  > $(GL_BUILD)/top/build.log 2>&1 || { tail -n 40 $(GL_BUILD)/top/build.log; exit 1; }
+
+gl-test: gl-inputs $(GL_BUILD)/top/sim
+	@log=$(GL_BUILD)/top/$(GL_TEST).$(GL_SEED).log; \
+	echo "gl run: $(GL_TEST), seed $(GL_SEED)"; \
+	timeout $(GL_TIMEOUT) $(GL_BUILD)/top/sim +test=$(GL_TEST) +seed=$(GL_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GL_SEED) +verilator+quiet \
+	  > $$log 2>&1 || echo "exit status $$?" >> $$log; \
+	if grep -v '^- ' $$log | tail -n 1 | grep -qE '^(TEST PASSED|[1-9][0-9]* passed, 0 failed)$$'; then \
+	  echo "PASS gl/$(GL_TEST).$(GL_SEED)"; \
+	else \
+	  echo "FAIL gl/$(GL_TEST).$(GL_SEED): see $$log"; exit 1; \
+	fi
+
+# ----------------------------------------------------------------------------
+# Reset from X
+# ----------------------------------------------------------------------------
+# Icarus starts every flop and macro row at X. The cell models' UDPs and
+# timing checks are read as they are, and the specify paths are ignored.
+
+GL_RESET_SRCS := $(MACRO_MODEL) $(GL_MODELS) $(GL_NETLIST) dv/gl/tb_gl_reset.sv
+
+$(GL_BUILD)/reset/sim.vvp: $(GL_RESET_SRCS) | gl-inputs
+	@mkdir -p $(GL_BUILD)/reset
+	@echo "gl build: tb_gl_reset on $(GL_NETLIST)"
+	@$(IVERILOG) -g2012 -s tb_gl_reset -o $@ $(GL_RESET_SRCS) \
+	  > $(GL_BUILD)/reset/build.log 2>&1 || { tail -n 40 $(GL_BUILD)/reset/build.log; exit 1; }
+
+gl-reset: gl-inputs $(GL_BUILD)/reset/sim.vvp
+	@log=$(GL_BUILD)/reset/reset.log; \
+	echo "gl run: reset from X"; \
+	timeout $(GL_TIMEOUT) $(VVP) -n $(GL_BUILD)/reset/sim.vvp > $$log 2>&1 \
+	  || echo "exit status $$?" >> $$log; \
+	if grep -qE '^[1-9][0-9]* passed, 0 failed$$' $$log && ! grep -q '^exit status' $$log; then \
+	  echo "PASS gl/reset"; \
+	else \
+	  grep '^FAIL' $$log | head -n 20; echo "FAIL gl/reset: see $$log"; exit 1; \
+	fi
