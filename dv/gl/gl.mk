@@ -5,16 +5,18 @@
 # in CI, because both need the netlist that make synth leaves behind. Point
 # GL_NETLIST at another run's netlist to check that one instead.
 
-GL_NETLIST  ?= $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
-GL_L_MAX    ?= $(SYNTH_L_MAX)
-GL_TEST     ?= job_blind_l2
-GL_SEED     ?= 1
-GL_TIMEOUT  ?= 7200
-GL_BUILD    := $(BUILD)/gl
-GL_CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_MODELS   := $(sort $(wildcard $(GL_CELLS)/*RVT*.v)) $(GL_CELLS)/empty.v
-IVERILOG    := iverilog
-VVP         := vvp
+GL_NETLIST       ?= $(SYNTH_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+GL_L_MAX         ?= $(SYNTH_L_MAX)
+GL_TEST          ?= job_blind_l2
+GL_SEED          ?= 1
+GL_TIMEOUT       ?= 7200
+GL_BUILD_TIMEOUT ?= 14400
+GL_BUILD         := $(BUILD)/gl
+GL_CELLS         := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_MODELS        := $(sort $(wildcard $(GL_CELLS)/*RVT*.v)) $(GL_CELLS)/empty.v
+GL_GATES         := $(filter-out %_SEQ_RVT_TT_220101.v,$(GL_MODELS))
+IVERILOG         := iverilog
+VVP              := vvp
 
 .PHONY: gl-test gl-reset gl-inputs
 
@@ -27,25 +29,38 @@ gl-inputs:
 # ----------------------------------------------------------------------------
 # The bench is the top-level one with the RTL replaced by the netlist and the
 # package that the bench itself imports. The bound checkers reach into RTL
-# internals, so they are left out. Verilator runs the cell models two-state,
-# from the random initial state of the RTL tests.
+# internals, so they are left out. Verilator runs the cells two-state, from
+# the random initial state of the RTL tests.
+#
+# The gates come from the PDK models, but the flops do not. Their UDP models
+# give about five times the C++ of a plain flop, so the build takes the flow's
+# own flop models (dff.v) and dv/gl/gl_flops.v instead. Model functions are
+# split, because the compiler slows down steeply on the huge evaluation
+# functions of a flat netlist.
+#
+# Verilator 5.052 inlines the cell instances in a time that grows about with
+# the square of their number, so the build of a full-size netlist of about
+# 490,000 cells runs for hours. GL_BUILD_TIMEOUT bounds it, and a build that
+# runs out fails.
 
 GL_TOP_SRCS := \
 	$(MACRO_MODEL) \
-	$(GL_MODELS) \
+	$(GL_GATES) \
+	$(GL_CELLS)/dff.v \
+	dv/gl/gl_flops.v \
 	$(GL_NETLIST) \
 	rtl/hfs_pkg.sv \
 	$(filter-out $(MACRO_MODEL) $(TOP_RTL_SRCS) rtl/checkers/%,$(top_SRCS))
 
 GL_TOP_FLAGS := --binary -j 2 --timing --assert \
-	--x-assign unique --x-initial unique \
+	--x-assign unique --x-initial unique --output-split-cfuncs 1000 \
 	+define+HFS_GATE_LEVEL -GL_MAX=$(GL_L_MAX) \
 	--top-module $(top_TOP) $(top_FLAGS) dv/gl/gl.vlt
 
 $(GL_BUILD)/top/sim: $(GL_TOP_SRCS) $(top_CSRCS) $(top_DEPS) dv/gl/gl.vlt | gl-inputs
 	@mkdir -p $(GL_BUILD)/top
 	@echo "gl build: $(top_TOP) on $(GL_NETLIST), bound checkers left out"
-	@$(VERILATOR) $(GL_TOP_FLAGS) -Mdir $(GL_BUILD)/top/obj -o ../sim \
+	@timeout $(GL_BUILD_TIMEOUT) $(VERILATOR) $(GL_TOP_FLAGS) -Mdir $(GL_BUILD)/top/obj -o ../sim \
 	  $(GL_TOP_SRCS) $(top_CSRCS) \
 	  > $(GL_BUILD)/top/build.log 2>&1 || { tail -n 40 $(GL_BUILD)/top/build.log; exit 1; }
 
