@@ -33,15 +33,15 @@ gl-inputs:
 # the random initial state of the RTL tests.
 #
 # The gates come from the PDK models, but the flops do not. Their UDP models
-# give about five times the C++ of a plain flop, so the build takes the flow's
+# give several times the C++ of a plain flop, so the build takes the flow's
 # own flop models (dff.v) and dv/gl/gl_flops.v instead. Model functions are
 # split, because the compiler slows down steeply on the huge evaluation
 # functions of a flat netlist.
 #
 # Verilator 5.052 inlines the cell instances in a time that grows about with
 # the square of their number, so the build of a full-size netlist of about
-# 490,000 cells runs for hours. GL_BUILD_TIMEOUT bounds it, and a build that
-# runs out fails.
+# 490,000 cells is expected to take hours and has not been completed.
+# GL_BUILD_TIMEOUT bounds it, and a build that runs out fails.
 
 GL_TOP_SRCS := \
 	$(MACRO_MODEL) \
@@ -79,8 +79,9 @@ gl-test: gl-inputs $(GL_BUILD)/top/sim
 # ----------------------------------------------------------------------------
 # Reset from X
 # ----------------------------------------------------------------------------
-# Icarus starts every flop and macro row at X. The cell models' UDPs and
-# timing checks are read as they are, and the specify paths are ignored.
+# Icarus starts every flop and macro row at X. It reads the cell models
+# unchanged and ignores their specify blocks, so the netlist runs with zero
+# delay.
 
 GL_RESET_SRCS := $(MACRO_MODEL) $(GL_MODELS) $(GL_NETLIST) dv/gl/tb_gl_reset.sv
 
