@@ -18,12 +18,6 @@ is known to fail.
 
    * - Item
      - Reason
-   * - Standard-cell area above the 0.05 mm² target
-     - ``make synth`` at ``L_MAX`` = 8 reports 0.0568 mm² of standard cells before
-       placement. This target is missed. The flops dominate: the CCE
-       buffer (20,736 bits), the double-buffered code tables, the channel buffer and
-       the partial sums are all in flops, and the flow maps every flop to DFFHQx4. No
-       reduction has been attempted yet.
    * - Layout not run
      - ``make pnr`` is meant to lay the block out at ``L_MAX`` = 2, but the netlist at
        that size still has about 272,000 cells, because most cells sit outside the
@@ -43,11 +37,13 @@ is known to fail.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
-       They were not proved equivalent with eqy. The reasons are in the table.
+       They were not proved equivalent with eqy. The reasons are in the table. The
+       table holds 32 rows, because the rows of the first draw all kept their lines
+       when the CORESET store moved and the bank array added two.
    * - Coverage holes
-     - Five line points are not reached: the a-half bypass of ``hfs_llr_mem``, three
-       wait arms of the sequencer that the present issue timing never takes, and one
-       ``else`` of the scheduler's PBCH command. Each is believed unreachable and none
+     - Four line points are not reached: three wait arms of the sequencer that the
+       present issue timing never takes, and one ``else`` of the scheduler's PBCH
+       command. Each is believed unreachable and none
        is proved so. Verilator 5.052 never counts an ``if`` or ``case`` arm whose
        statement is a ``return``, so eight such arms are excluded although they run.
    * - Worst-case timing set
@@ -66,3 +62,28 @@ is known to fail.
    * - Decode-core bench and reset
      - The decode-core bench does not reset the core in mid-decode. The top-level
        tests ``reset_mid`` and ``reset_decode`` do.
+   * - Store contention seen only inside
+     - The ``contention`` tests place candidates so that their rate recovery meets the
+       core's macro reads, but the overlap cannot be seen at the ports. The cover
+       points ``c_store_read_denied`` and ``c_store_read_in_decode`` show that it
+       happens in the suite. The sensitivity threshold of those tests (90 percent of a
+       follower's rows must change its record in the model) was set after the first
+       results, which were at least 98 percent.
+   * - Stream overflow check
+     - ``stream_edges`` shows that a dropped 433rd beat written over store row 0 would
+       change the records. A stray write to another row would not be caught by it.
+       The front-checker assertion that no beat past 432 writes the store covers the
+       case in every test.
+   * - Store mapping proved only at the port
+     - The formal harness of the CCE buffer stops at the store port of the bank array.
+       The trio and row mapping of the bank array is checked in simulation, by shadow
+       copies of every row in the bank checker, and not proved.
+   * - Read claim ahead of the issue
+     - The sequencer claims the macro read port one cycle ahead from the next node. It
+       would also claim a cycle in which the last row of an operation is held back for
+       request room, and the store read would then wait one cycle with no harm. No
+       test has shown such a cycle.
+   * - Rate-recovery margin in the rate bench
+     - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
+       cycles, against the bench's own limit of 120, because the fetch and capture
+       stages add two cycles to each fill.
