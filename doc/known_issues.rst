@@ -72,8 +72,8 @@ is known to fail.
    * - Stream overflow check
      - ``stream_edges`` shows that a dropped 433rd beat written over store row 0 would
        change the records. A stray write to another row would not be caught by it.
-       The front-checker assertion that no beat past 432 writes the store covers the
-       case in every test.
+       The bank-checker assertion that every store write stays below row 216 covers
+       writes past the end in every test.
    * - Store mapping proved only at the port
      - The formal harness of the CCE buffer stops at the store port of the bank array.
        The trio and row mapping of the bank array is checked in simulation, by shadow
