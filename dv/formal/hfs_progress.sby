@@ -1,0 +1,49 @@
+# ----------------------------------------------------------------------------
+# hfs_progress.sby : decode core progress bound and reachability
+# ----------------------------------------------------------------------------
+
+[tasks]
+prove
+cover
+
+[options]
+timeout 800
+prove: mode prove
+prove: depth 30
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+# The elements, the CRC and path bits and the macros are cut to free
+# outputs. Decode timing does not depend on their values, and a free early
+# stop only shortens a decode.
+[script]
+read_slang --blackboxed-module fakeregfile_32x46 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv fakeregfile_32x46.sv hfs_flop_array.sv hfs_rf_1r1w.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+cutpoint -blackbox
+prep -top hfs_progress_formal
+
+[files]
+rtl/hfs_pkg.sv
+rtl/hfs_polar_tables_pkg.sv
+rtl/hfs_cfg_if.sv
+rtl/hfs_code_if.sv
+rtl/hfs_chan_if.sv
+rtl/hfs_outcome_if.sv
+rtl/hfs_decide_if.sv
+dv/models/fakeregfile_32x46.sv
+rtl/hfs_flop_array.sv
+rtl/hfs_rf_1r1w.sv
+rtl/hfs_sc_pe.sv
+rtl/hfs_llr_mem.sv
+rtl/hfs_sc_datapath.sv
+rtl/hfs_psum_network.sv
+rtl/hfs_path_bits.sv
+rtl/hfs_path_prune.sv
+rtl/hfs_path_crc.sv
+rtl/hfs_path_unit.sv
+rtl/hfs_sc_sequencer.sv
+rtl/hfs_scl_core.sv
+dv/formal/hfs_progress_formal.sv

@@ -1,0 +1,513 @@
+// ----------------------------------------------------------------------------
+// hfs_progress_formal.sv : decode progress bound of the decode core
+// ----------------------------------------------------------------------------
+
+module hfs_progress_formal
+  import hfs_pkg::*;
+#(
+    parameter  int L_MAX         = 2,
+    parameter  int CODE_LOG2     = 5,
+    parameter  int BOUND         = 311,
+    parameter  int WRITE_LATENCY = 1,
+    localparam int N             = 1 << CODE_LOG2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Code tables offered by the constructor
+    input logic                      offer,
+    input logic [       N-1:0]       frozen_in,
+    input logic [       N-1:0]       parity_in,
+    input logic [    PI_W-1:0]       pi_in,
+    input hyp_t                      hyp_in,
+    input logic [   CRC_W-1:0]       crc_init_in,
+
+    // Channel buffer
+    input logic                           fill_done,
+    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_a,
+    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b,
+
+    // RNTI table
+    input logic [RNTI_ENTRIES-1:0][RNTI_W-1:0] rnti_value
+);
+
+  localparam int COUNT_W = $clog2(BOUND + 2);
+  localparam int WINDOW = WRITE_LATENCY + 1;
+
+  // ==========================================================================
+  // Code tables
+  // ==========================================================================
+  // A set is latched when offered and held until the core releases it, as the
+  // constructor's double buffer does. Each leaf is frozen, payload or parity
+  // at will, and the node types follow from the leaves as the constructor
+  // builds them. The pattern is free, because it reaches only the CRC and
+  // the path bits, which are cut.
+
+  logic                valid_q;
+  logic [N-1:0]        frozen_q;
+  logic [N-1:0]        parity_q;
+  hyp_t                hyp_q;
+  logic [CRC_W-1:0]    crc_init_q;
+
+  hfs_code_if code ();
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else if (code.done) begin
+      valid_q <= 1'b0;
+    end else if (offer) begin
+      valid_q <= 1'b1;
+    end
+    if (!valid_q) begin
+      frozen_q   <= frozen_in;
+      parity_q   <= parity_in;
+      hyp_q      <= hyp_in;
+      crc_init_q <= crc_init_in;
+    end
+  end
+
+  // Leaf classes and the information count
+  node_type_e [N-1:0] leaf_type;
+  logic [K_W-1:0]     k_count;
+
+  always_comb begin
+    k_count = '0;
+    for (int leaf = 0; leaf < N; leaf++) begin
+      if (frozen_q[leaf]) begin
+        leaf_type[leaf] = NODE_RATE0;
+      end else begin
+        leaf_type[leaf] = parity_q[leaf] ? NODE_MIXED : NODE_RATE1;
+        k_count         = k_count + K_W'(1);
+      end
+    end
+  end
+
+  // Node types, stage by stage
+  node_type_e [CODE_LOG2:0][N-1:0] node_type;
+
+  always_comb begin
+    node_type    = '{default: NODE_MIXED};
+    node_type[0] = leaf_type;
+    for (int stage = 1; stage <= CODE_LOG2; stage++) begin
+      for (int node = 0; node < (N >> stage); node++) begin
+        node_type[stage][node] = (node_type[stage-1][2*node] == node_type[stage-1][2*node+1])
+                               ? node_type[stage-1][2*node] : NODE_MIXED;
+      end
+    end
+  end
+
+  function automatic node_type_e lookup(input logic [STAGE_W-1:0] stage,
+                                        input logic [NODE_W-1:0] index);
+    if ((stage > STAGE_W'(CODE_LOG2)) || (index >= NODE_W'(N >> stage))) begin
+      return NODE_MIXED;
+    end
+    return node_type[stage][index];
+  endfunction
+
+  always_comb begin
+    code.valid       = valid_q;
+    code.hyp         = hyp_q;
+    code.hyp.k_len   = k_count;
+    code.n_log2      = N_LOG2_W'(CODE_LOG2);
+    code.crc_init    = crc_init_q;
+    code.node_type_a = lookup(code.node_stage_a, code.node_index_a);
+    code.node_type_b = lookup(code.node_stage_b, code.node_index_b);
+    code.pi          = pi_in;
+  end
+
+  // ==========================================================================
+  // Channel buffer, RNTI table and outcome
+  // ==========================================================================
+  // The buffer is filled at a free time and released by the core. The bound
+  // holds while the output is ready, so the outcome is always taken.
+
+  hfs_chan_if chan ();
+  hfs_cfg_if cfg ();
+  hfs_outcome_if #(.L_MAX(L_MAX)) outcome ();
+
+  logic full_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_q <= 1'b0;
+    end else if (chan.release_buf) begin
+      full_q <= 1'b0;
+    end else if (fill_done) begin
+      full_q <= 1'b1;
+    end
+  end
+
+  assign chan.full       = full_q;
+  assign chan.rdata_a    = chan_rdata_a;
+  assign chan.rdata_b    = chan_rdata_b;
+  assign cfg.rnti_value  = rnti_value;
+  assign outcome.ready   = 1'b1;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  hfs_scl_core #(
+      .L_MAX(L_MAX)
+  ) u_core (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg.core),
+      .code   (code.dst),
+      .chan   (chan.reader),
+      .outcome(outcome.src)
+  );
+
+  // Issue stream and selection outcome as the ownership proof sees them
+  logic                         start;
+  logic [L_MAX-1:0]             live;
+  logic [N_LOG2_W-1:0]          n_log2;
+  logic                         issue_valid;
+  logic                         issue_first;
+  logic                         issue_last;
+  logic [STAGE_W-1:0]           issue_stage;
+  logic                         remap_valid;
+  logic [L_MAX-1:0][LANE_W-1:0] remap_parent;
+  logic                         combine_valid;
+  logic [STAGE_W-1:0]           combine_stage;
+  logic [STAGE_W-1:0]           combine_top;
+
+  assign start         = u_core.start;
+  assign live          = u_core.live;
+  assign n_log2        = u_core.n_log2;
+  assign issue_valid   = u_core.issue_valid;
+  assign issue_first   = u_core.issue_first;
+  assign issue_last    = u_core.issue_last;
+  assign issue_stage   = u_core.issue_stage;
+  assign remap_valid   = u_core.remap_valid;
+  assign remap_parent  = u_core.remap_parent;
+  assign combine_valid = u_core.combine_valid;
+  assign combine_stage = u_core.combine_stage;
+  assign combine_top   = u_core.combine_top;
+
+  // ==========================================================================
+  // Reset at the start
+  // ==========================================================================
+  // The initial value marks the first step of every trace, which is held in
+  // reset. Nothing else in the harness or the core relies on initial values.
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // Legal inputs
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_n && offer && !valid_q) begin
+      assume ((hyp_in.list_size != '0) && (hyp_in.list_size <= LIST_SIZE_W'(L_MAX)));
+    end
+  end
+
+  // ==========================================================================
+  // Decode bound
+  // ==========================================================================
+  // The count runs from the cycle the walk starts the decode to the cycle it
+  // releases the tables, both counted.
+
+  logic               decoding_q;
+  logic [COUNT_W-1:0] cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoding_q <= 1'b0;
+      cycles_q   <= '0;
+    end else if (start) begin
+      decoding_q <= 1'b1;
+      cycles_q   <= COUNT_W'(1);
+    end else if (decoding_q) begin
+      decoding_q <= !code.done;
+      if (cycles_q != '1) begin
+        cycles_q <= cycles_q + COUNT_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cost of the walk
+  // ==========================================================================
+  // The walk arrives at nodes in preorder and stays at each for at most the
+  // weight of its class. A subtree of stage s therefore costs at most
+  // SUBTREE[s], and a decode at most PROVED cycles. The potential below is
+  // the cost still allowed: the rest of the current node's subtree, the
+  // right siblings on its path up, and the finish. It falls by at least one
+  // every cycle, which the induction checks.
+
+  localparam int W_START = 3;
+  localparam int W_SPLIT = 1;
+  localparam int W_RATE0 = 1;
+  localparam int W_LEAF = 6;
+  localparam int W_RATE1 = 8;
+  localparam int W_END = 4;
+  localparam int SUM_W = 10;
+  localparam int DWELL_W = 6;
+
+  function automatic int subtree_cost(input int stage);
+    int cost;
+    if (stage == 0) begin
+      return (W_LEAF > W_RATE0) ? W_LEAF : W_RATE0;
+    end
+    cost = W_SPLIT + 2 * subtree_cost(stage - 1);
+    if (W_RATE0 > cost) cost = W_RATE0;
+    if ((stage <= $clog2(PE_COUNT)) && (W_RATE1 + (1 << stage) > cost)) begin
+      cost = W_RATE1 + (1 << stage);
+    end
+    return cost;
+  endfunction
+
+  localparam int ROOT_COST = W_START + 2 * subtree_cost(CODE_LOG2 - 1);
+  localparam int PROVED = ROOT_COST + W_END;
+
+  // Walk states, in the order of the sequencer's enumeration
+  localparam logic [3:0] WALK_START = 4'd2;
+  localparam logic [3:0] WALK_ISSUE = 4'd3;
+  localparam logic [3:0] WALK_ARRIVE = 4'd4;
+  localparam logic [3:0] WALK_COMPLETE = 4'd10;
+  localparam logic [3:0] WALK_FINISH = 4'd11;
+  localparam logic [3:0] WALK_END = 4'd12;
+
+  logic       [           3:0] walk_state;
+  logic       [   STAGE_W-1:0] walk_stage;
+  logic       [    NODE_W-1:0] walk_index;
+  node_type_e                  walk_type;
+  node_type_e [N_LOG2_MAX-1:0] walk_right;
+
+  assign walk_state = u_core.u_sequencer.state;
+  assign walk_stage = u_core.u_sequencer.node_stage;
+  assign walk_index = u_core.u_sequencer.node_index;
+  assign walk_type  = u_core.u_sequencer.node_type;
+  assign walk_right = u_core.u_sequencer.right_type;
+
+  function automatic logic [SUM_W-1:0] weight_of(input logic [STAGE_W-1:0] stage,
+                                                 input node_type_e kind);
+    if (kind == NODE_RATE0) begin
+      return SUM_W'(W_RATE0);
+    end else if (stage == '0) begin
+      return SUM_W'(W_LEAF);
+    end else if ((kind == NODE_RATE1) && (stage <= STAGE_W'($clog2(PE_COUNT)))) begin
+      return SUM_W'(W_RATE1) + (SUM_W'(1) << stage);
+    end
+    return SUM_W'(W_SPLIT);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] cost_of(input logic [STAGE_W-1:0] stage);
+    logic [SUM_W-1:0] cost;
+    cost = SUM_W'(ROOT_COST);
+    for (int level = 0; level < CODE_LOG2; level++) begin
+      if (stage == STAGE_W'(level)) begin
+        cost = SUM_W'(subtree_cost(level));
+      end
+    end
+    return cost;
+  endfunction
+
+  // Right siblings still to come on the path up
+  function automatic logic [SUM_W-1:0] siblings_of(input logic [STAGE_W-1:0] stage,
+                                                   input logic [NODE_W-1:0] index);
+    logic [SUM_W-1:0] sum;
+    sum = '0;
+    for (int level = 0; level < CODE_LOG2; level++) begin
+      if ((STAGE_W'(level) >= stage) && !index[level-int'(stage)]) begin
+        sum = sum + SUM_W'(subtree_cost(level));
+      end
+    end
+    return sum;
+  endfunction
+
+  logic                 arrival;
+  logic                 issued_last_q;
+  logic [STAGE_W-1:0]   node_stage;
+  logic [STAGE_W-1:0]   node_stage_q;
+  logic [ NODE_W-1:0]   node_index;
+  logic [ NODE_W-1:0]   node_index_q;
+  logic [  SUM_W-1:0]   node_weight;
+  logic [  SUM_W-1:0]   node_weight_q;
+  logic [DWELL_W-1:0]   dwell;
+  logic [DWELL_W-1:0]   dwell_q;
+  logic [  SUM_W-1:0]   potential;
+
+  assign arrival     = decoding_q && (walk_state == WALK_ARRIVE) && issued_last_q;
+  assign node_stage  = arrival ? walk_stage : node_stage_q;
+  assign node_index  = arrival ? walk_index : node_index_q;
+  assign node_weight = arrival ? weight_of(walk_stage, lookup(walk_stage, walk_index))
+                     : node_weight_q;
+  assign dwell       = arrival ? '0 : dwell_q;
+  assign potential   = cost_of(node_stage) + siblings_of(node_stage, node_index)
+                     + SUM_W'(W_END) - SUM_W'(dwell);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_last_q <= 1'b0;
+    end else begin
+      issued_last_q <= issue_valid && issue_last;
+    end
+    if (start) begin
+      node_stage_q  <= STAGE_W'(CODE_LOG2);
+      node_index_q  <= '0;
+      node_weight_q <= SUM_W'(W_START);
+      dwell_q       <= DWELL_W'(1);
+    end else begin
+      node_stage_q  <= node_stage;
+      node_index_q  <= node_index;
+      node_weight_q <= node_weight;
+      if (dwell != '1) begin
+        dwell_q <= dwell + DWELL_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue rules that the ownership proof assumes
+  // ==========================================================================
+
+  logic               in_op_q;
+  logic [STAGE_W-1:0] op_stage_q;
+  logic [ WINDOW-1:0] issued_q;
+  logic               quiet;
+  logic [  L_MAX-1:0] live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_op_q  <= 1'b0;
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[WINDOW-2:0], issue_valid};
+      if (issue_valid) begin
+        in_op_q <= !issue_last;
+      end
+    end
+    if (issue_valid && issue_first) begin
+      op_stage_q <= issue_stage;
+    end
+  end
+
+  assign quiet = !in_op_q && !issue_valid && (issued_q[WRITE_LATENCY-1:0] == '0);
+
+  // The path unit takes its lanes from DEC_START once the request leaves the
+  // queue, so the two copies of the live lanes agree from then on.
+  logic start_queued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_queued_q <= 1'b0;
+    end else if (u_core.decide.valid && u_core.decide.ready && (u_core.decide.op == DEC_START)) begin
+      start_queued_q <= 1'b0;
+    end else if (start) begin
+      start_queued_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      // Progress
+      if (decoding_q) begin
+        assert (cycles_q < COUNT_W'(BOUND));
+      end
+      if (start) begin
+        assert (!decoding_q);
+      end
+
+      // Cost potential and the walk state it rests on
+      assert (PROVED <= BOUND);
+      if (decoding_q) begin
+        assert (cycles_q < COUNT_W'(PROVED));
+        assert (SUM_W'(cycles_q) + potential <= SUM_W'(PROVED));
+        assert (dwell < DWELL_W'(node_weight + SUM_W'(W_END)));
+        if ((walk_state != WALK_FINISH) && (walk_state != WALK_END)) begin
+          assert (dwell < DWELL_W'(node_weight));
+        end
+        assert (valid_q);
+        assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
+        assert (u_core.u_sequencer.queue_count <= 3'(u_core.u_sequencer.REQUEST_DEPTH));
+        assert ((walk_state >= WALK_ISSUE) && (walk_state <= WALK_END));
+        if (walk_state == WALK_ISSUE) begin
+          assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
+          assert (!u_core.u_sequencer.op_g && (u_core.u_sequencer.op_row == '0));
+          assert (node_stage == STAGE_W'(CODE_LOG2));
+        end
+        if ((walk_state >= WALK_ARRIVE) && (walk_state <= WALK_COMPLETE)) begin
+          assert (walk_stage < STAGE_W'(CODE_LOG2));
+          assert (walk_index < NODE_W'(N >> walk_stage));
+          assert (walk_type == lookup(walk_stage, walk_index));
+          assert ((node_stage == walk_stage) && (node_index == walk_index));
+          assert (node_weight == weight_of(walk_stage, walk_type));
+          for (int level = 0; level < CODE_LOG2; level++) begin
+            if ((STAGE_W'(level) >= walk_stage) && !walk_index[level-int'(walk_stage)]) begin
+              assert (walk_right[level]
+                      == lookup(STAGE_W'(level), (walk_index >> (level - int'(walk_stage))) | 1));
+            end
+          end
+        end
+      end else begin
+        assert (walk_state <= WALK_START);
+      end
+      if (in_op_q) begin
+        assert (walk_state == WALK_ISSUE);
+      end
+      if (decoding_q && !start_queued_q && !u_core.decide.resp_valid) begin
+        assert (u_core.u_path_unit.live == live);
+      end
+
+      // Issue stream
+      if (issue_valid) begin
+        assert (issue_stage < STAGE_W'(n_log2));
+        if (in_op_q) begin
+          assert (issue_stage == op_stage_q);
+        end else begin
+          assert (issue_first);
+        end
+      end
+      if (combine_valid) begin
+        assert (combine_top < STAGE_W'(n_log2));
+        assert (combine_stage <= combine_top);
+      end
+      if (start || remap_valid) begin
+        assert (quiet);
+        assert (!combine_valid);
+      end
+      if (start) begin
+        assert (!remap_valid);
+      end
+      if (remap_valid) begin
+        for (int lane = 0; lane < L_MAX; lane++) begin
+          assert (remap_parent[lane] < LANE_W'(L_MAX));
+          if (u_core.decide.live[lane]) begin
+            assert (live[remap_parent[lane]]);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      cover (decoding_q && code.done && !outcome.stopped);
+      cover (decoding_q && code.done && !outcome.stopped && (k_count > K_W'(1)));
+      cover (remap_valid && u_core.remap_flip && (u_core.decide.live == '1));
+    end
+  end
+
+endmodule
