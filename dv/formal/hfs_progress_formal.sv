@@ -277,6 +277,11 @@ module hfs_progress_formal
   localparam logic [3:0] WALK_START = 4'd2;
   localparam logic [3:0] WALK_ISSUE = 4'd3;
   localparam logic [3:0] WALK_ARRIVE = 4'd4;
+  localparam logic [3:0] WALK_LEAF = 4'd5;
+  localparam logic [3:0] WALK_RATE1_SETTLE = 4'd6;
+  localparam logic [3:0] WALK_FORK = 4'd7;
+  localparam logic [3:0] WALK_FORK_WAIT = 4'd8;
+  localparam logic [3:0] WALK_BITS = 4'd9;
   localparam logic [3:0] WALK_COMPLETE = 4'd10;
   localparam logic [3:0] WALK_FINISH = 4'd11;
   localparam logic [3:0] WALK_END = 4'd12;
@@ -438,6 +443,24 @@ module hfs_progress_formal
         assert (valid_q);
         assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
         assert (u_core.u_sequencer.queue_count <= 3'(u_core.u_sequencer.REQUEST_DEPTH));
+        assert ((u_core.u_sequencer.list_size != '0)
+                && (u_core.u_sequencer.list_size <= LIST_SIZE_W'(L_MAX)));
+        assert (u_core.u_sequencer.fork_total < 3'(L_MAX));
+        if (start_queued_q) begin
+          assert ((u_core.u_sequencer.queue_count != '0) && !u_core.u_path_unit.select_busy);
+          assert (u_core.decide.op == DEC_START);
+        end
+        if (walk_state == WALK_LEAF) begin
+          assert ((walk_stage == '0) && (walk_type != NODE_RATE0));
+        end
+        if ((walk_state >= WALK_RATE1_SETTLE) && (walk_state <= WALK_BITS)) begin
+          assert ((walk_type == NODE_RATE1) && (walk_stage != '0));
+          assert (u_core.u_sequencer.fork_step <= u_core.u_sequencer.fork_total);
+          assert (5'(u_core.u_sequencer.bit_index) < (5'(1) << walk_stage));
+        end
+        if ((walk_state == WALK_FORK) || (walk_state == WALK_FORK_WAIT)) begin
+          assert (u_core.u_sequencer.fork_step < u_core.u_sequencer.fork_total);
+        end
         assert ((walk_state >= WALK_ISSUE) && (walk_state <= WALK_END));
         if (walk_state == WALK_ISSUE) begin
           assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
