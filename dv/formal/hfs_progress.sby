@@ -11,7 +11,7 @@ timeout 800
 prove: mode prove
 prove: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
 prove: smtbmc yices

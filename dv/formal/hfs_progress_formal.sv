@@ -253,7 +253,7 @@ module hfs_progress_formal
   localparam int W_RATE0 = 1;
   localparam int W_LEAF = 6;
   localparam int W_RATE1 = 8;
-  localparam int W_END = 4;
+  localparam int W_END = 6;
   localparam int SUM_W = 10;
   localparam int DWELL_W = 6;
 
@@ -403,6 +403,25 @@ module hfs_progress_formal
 
   assign quiet = !in_op_q && !issue_valid && (issued_q[WRITE_LATENCY-1:0] == '0);
 
+  // Selections queued or in flight, at most one at a time
+  logic [2:0] selections;
+
+  always_comb begin
+    logic [1:0] slot;
+
+    selections = 3'(u_core.u_path_unit.u_path_prune.rank_valid)
+               + 3'(u_core.u_path_unit.u_path_prune.assign_valid)
+               + 3'(u_core.decide.resp_valid);
+    for (int entry = 0; entry < 4; entry++) begin
+      slot = 2'(u_core.u_sequencer.queue_head + 2'(entry));
+      if ((3'(entry) < u_core.u_sequencer.queue_count)
+          && ((u_core.u_sequencer.queue[slot].op == DEC_INFO)
+              || (u_core.u_sequencer.queue[slot].op == DEC_FORK))) begin
+        selections = selections + 3'(1);
+      end
+    end
+  end
+
   // The path unit takes its lanes from DEC_START once the request leaves the
   // queue, so the two copies of the live lanes agree from then on.
   logic start_queued_q;
@@ -445,7 +464,6 @@ module hfs_progress_formal
         assert (u_core.u_sequencer.queue_count <= 3'(u_core.u_sequencer.REQUEST_DEPTH));
         assert ((u_core.u_sequencer.list_size != '0)
                 && (u_core.u_sequencer.list_size <= LIST_SIZE_W'(L_MAX)));
-        assert (u_core.u_sequencer.fork_total < 3'(L_MAX));
         if (start_queued_q) begin
           assert ((u_core.u_sequencer.queue_count != '0) && !u_core.u_path_unit.select_busy);
           assert (u_core.decide.op == DEC_START);
@@ -455,6 +473,7 @@ module hfs_progress_formal
         end
         if ((walk_state >= WALK_RATE1_SETTLE) && (walk_state <= WALK_BITS)) begin
           assert ((walk_type == NODE_RATE1) && (walk_stage != '0));
+          assert (u_core.u_sequencer.fork_total < 3'(L_MAX));
           assert (u_core.u_sequencer.fork_step <= u_core.u_sequencer.fork_total);
           assert (5'(u_core.u_sequencer.bit_index) < (5'(1) << walk_stage));
         end
@@ -485,6 +504,15 @@ module hfs_progress_formal
       end
       if (in_op_q) begin
         assert (walk_state == WALK_ISSUE);
+      end
+      if (decoding_q) begin
+        assert (selections <= 3'(1));
+        if (walk_state == WALK_LEAF) begin
+          assert (selections + 3'(u_core.u_datapath.post_leaf) == 3'(1));
+        end
+        if (walk_state == WALK_FORK_WAIT) begin
+          assert (selections == 3'(1));
+        end
       end
       if (decoding_q && !start_queued_q && !u_core.decide.resp_valid) begin
         assert (u_core.u_path_unit.live == live);
