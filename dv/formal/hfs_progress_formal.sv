@@ -274,6 +274,7 @@ module hfs_progress_formal
   localparam int PROVED = ROOT_COST + W_END;
 
   // Walk states, in the order of the sequencer's enumeration
+  localparam logic [3:0] WALK_IDLE = 4'd0;
   localparam logic [3:0] WALK_START = 4'd2;
   localparam logic [3:0] WALK_ISSUE = 4'd3;
   localparam logic [3:0] WALK_ARRIVE = 4'd4;
@@ -501,6 +502,10 @@ module hfs_progress_formal
         end
       end else begin
         assert (walk_state <= WALK_START);
+        if (walk_state != WALK_IDLE) begin
+          assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
+          assert (!u_core.u_sequencer.op_g && (u_core.u_sequencer.op_row == '0));
+        end
       end
       if (in_op_q) begin
         assert (walk_state == WALK_ISSUE);
