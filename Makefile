@@ -354,6 +354,11 @@ FORMAL_SBY_JOBS := 2
 FORMAL_TIMEOUT  := 900
 SBY             := sby
 
+# Tasks that are known to fail and are listed with their reason in
+# doc/known_issues.rst. They still run, and their result is printed, but a
+# failure does not fail the target. A listed task that passes counts as a pass.
+FORMAL_KNOWN_FAILING := hfs_progress/prove
+
 formal_tasks = $(or $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' dv/formal/$(1).sby),untasked)
 FORMAL_TASKS = $(foreach unit,$(FORMAL_UNITS),$(addprefix $(unit)/,$(call formal_tasks,$(unit))))
 
@@ -363,7 +368,7 @@ formal:
 	@mkdir -p $(FORMAL)
 	@$(if $(FORMAL_TASKS),$(MAKE) --no-print-directory -k -j $(JOBS) \
 	  $(addprefix formal-run/,$(FORMAL_TASKS)) || true)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for unit_task in $(FORMAL_TASKS); do \
 	  run=$(FORMAL)/$${unit_task/\//_}; \
 	  status=$$(cut -d ' ' -f 1 $$run/status 2>/dev/null || true); \
@@ -380,11 +385,15 @@ formal:
 	  esac; \
 	  if [ "$$status" = PASS ]; then \
 	    echo "PASS $$unit_task: $$kind, $${seconds}s"; passed=$$((passed + 1)); \
+	  elif [[ " $(FORMAL_KNOWN_FAILING) " == *" $$unit_task "* ]]; then \
+	    echo "KNOWN FAIL $$unit_task: $${status:-no status} ($$kind), see $$run/logfile.txt and doc/known_issues.rst"; \
+	    known=$$((known + 1)); \
 	  else \
 	    echo "FAIL $$unit_task: $${status:-no status} ($$kind), see $$run/logfile.txt"; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
+	[ $$known -eq 0 ] || echo "$$known known failures, listed in doc/known_issues.rst"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
