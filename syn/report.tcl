@@ -12,6 +12,7 @@ set max_cell_area_mm2 0.05
 set max_macro_bits    72000
 set max_layout_cells  40000
 set min_slack_ps      0.0
+set synth_margin_ps   300.0
 set path_count        10
 
 set stage synth
@@ -186,7 +187,7 @@ proc worst_slack { corner min_max } {
 # ----------------------------------------------------------------------------
 
 proc report_synth { } {
-  global max_cell_area_mm2 max_macro_bits min_slack_ps path_count
+  global max_cell_area_mm2 max_macro_bits min_slack_ps synth_margin_ps path_count
 
   lassign [parse_synth_stat] cell_count cell_area macro_count macro_bits
   set cell_area_mm2 [expr { $cell_area * 1e-6 }]
@@ -233,6 +234,10 @@ proc report_synth { } {
     "$macro_bits bits" "<= $max_macro_bits bits"
   judge "setup slack at 333 MHz, WC" [expr { $setup_slack >= $min_slack_ps }] \
     [format "%.1f ps" $setup_slack] ">= $min_slack_ps ps"
+
+  # A tenth of the period is left for placement and routing
+  judge "setup margin before placement, WC" [expr { $setup_slack >= $synth_margin_ps }] \
+    [format "%.1f ps" $setup_slack] ">= $synth_margin_ps ps"
 }
 
 # ----------------------------------------------------------------------------
