@@ -7,7 +7,7 @@ module hfs_ownership_formal
 #(
     parameter  int L_MAX         = 4,
     // Cycles from the issue of a row to the cycle its LLR write lands
-    parameter  int WRITE_LATENCY = 1,
+    parameter  int WRITE_LATENCY = 2,
     localparam int ROW_INDEX_W   = $clog2(N_MAX / (2 * ROW_LLRS))
 ) (
     input logic clk,
@@ -27,6 +27,7 @@ module hfs_ownership_formal
     input logic                   target_rate0,
     input logic                   target_leaf,
     input logic                   target_rate1,
+    input logic                   macro_read,
 
     // Selection outcome
     input logic                         remap_valid,
@@ -44,7 +45,10 @@ module hfs_ownership_formal
 
     // Channel rows
     input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_a,
-    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b
+    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b,
+
+    // Bank array read data, free for every macro content and store traffic
+    input logic [L_MAX-1:0][1:0][ROW_LLRS-1:0][LLR_W-1:0] bank_rdata
 );
 
   localparam int STAGES = N_LOG2_MAX;
@@ -85,11 +89,16 @@ module hfs_ownership_formal
   logic [L_MAX-1:0][STAGES-1:0][LANE_W-1:0] psum_pointer;
   logic [L_MAX-1:0][PSUM_BITS-1:0]          psum;
 
-  // LLR row writes as they reach the banks
-  logic [L_MAX-1:0]         llr_we_macro;
-  logic [L_MAX-1:0]         llr_we_flops;
-  logic [STAGE_W-1:0]       llr_wr_stage;
-  logic [    3:0]           llr_wr_row;
+  // LLR row writes as they reach the banks and the flop stages
+  logic [L_MAX-1:0]   llr_we_macro;
+  logic [L_MAX-1:0]   llr_we_flops;
+  logic [STAGE_W-1:0] llr_wr_stage;
+  logic [STAGE_W-1:0] llr_flop_stage;
+  logic [      3:0]   llr_wr_row;
+
+  hfs_bank_if #(.L_MAX(L_MAX)) bank_port ();
+
+  assign bank_port.rdata = bank_rdata;
 
   hfs_sc_datapath #(
       .L_MAX(L_MAX)
@@ -112,11 +121,13 @@ module hfs_ownership_formal
       .target_rate0 (target_rate0),
       .target_leaf  (target_leaf),
       .target_rate1 (target_rate1),
+      .macro_read   (macro_read),
       .chan_re      (),
       .chan_raddr_a (),
       .chan_raddr_b (),
       .chan_rdata_a (chan_rdata_a),
       .chan_rdata_b (chan_rdata_b),
+      .bank         (bank_port.core),
       .g_beta       (g_beta),
       .pending      (),
       .rate0_push   (),
@@ -154,12 +165,23 @@ module hfs_ownership_formal
   assign psum         = u_psum_network.psum;
 
   for (genvar lane = 0; lane < L_MAX; lane++) begin : g_tap
-    assign llr_we_macro[lane] = u_datapath.g_bank[lane].u_llr_mem.we_macro;
+    assign llr_we_macro[lane] = |bank_port.we[lane];
     assign llr_we_flops[lane] = u_datapath.g_bank[lane].u_llr_mem.we_flops;
   end
 
-  assign llr_wr_stage = u_datapath.g_bank[0].u_llr_mem.wr_stage;
-  assign llr_wr_row   = 4'(u_datapath.g_bank[0].u_llr_mem.wr_row);
+  // The bank array sees only the row of a late write, so the stage of the
+  // executing row is carried along with it.
+  logic [STAGE_W-1:0] late_stage_q;
+
+  always_ff @(posedge clk) begin
+    if (u_datapath.exec_valid) begin
+      late_stage_q <= u_datapath.exec_stage;
+    end
+  end
+
+  assign llr_wr_stage   = late_stage_q;
+  assign llr_flop_stage = u_datapath.g_bank[0].u_llr_mem.wr_stage;
+  assign llr_wr_row     = 4'(bank_port.waddr);
 
   // ==========================================================================
   // Reset at the start
@@ -327,10 +349,15 @@ module hfs_ownership_formal
     if (started_q && rst_n) begin
       for (int bank = 0; bank < L_MAX; bank++) begin
         // LLR rows, only by live lanes and inside the written stage
-        if (llr_we_macro[bank] || llr_we_flops[bank]) begin
+        if (llr_we_macro[bank]) begin
           assert (live[bank]);
           assert (llr_owned(bank, llr_wr_stage));
           assert (llr_count(bank, llr_wr_stage) == 1);
+        end
+        if (llr_we_flops[bank]) begin
+          assert (live[bank]);
+          assert (llr_owned(bank, llr_flop_stage));
+          assert (llr_count(bank, llr_flop_stage) == 1);
         end
         if (llr_we_macro[bank]) begin
           assert (llr_wr_stage >= STAGE_W'(MACRO_STAGE_MIN));
@@ -339,7 +366,7 @@ module hfs_ownership_formal
           assert (llr_wr_row < 4'((2 << (llr_wr_stage - MACRO_STAGE_MIN)) - 1));
         end
         if (llr_we_flops[bank]) begin
-          assert ((llr_wr_stage != '0) && (llr_wr_stage < STAGE_W'(MACRO_STAGE_MIN)));
+          assert ((llr_flop_stage != '0) && (llr_flop_stage < STAGE_W'(MACRO_STAGE_MIN)));
         end
 
         // Partial sums, only the combined stage of live lanes
