@@ -25,7 +25,18 @@ module hfs_core_checker
     input logic               remap_valid,
     input logic               start,
     input logic               combine_valid,
+    input logic [STAGE_W-1:0] combine_stage,
     input logic [STAGE_W-1:0] combine_top,
+
+    // Issue stream, selection outcome and partial sums
+    input logic [   N_LOG2_W-1:0]                 n_log2,
+    input logic                                   issue_first,
+    input logic                                   issue_last,
+    input logic [    STAGE_W-1:0]                 issue_stage,
+    input logic [      L_MAX-1:0][    LANE_W-1:0] remap_parent,
+    input logic [      L_MAX-1:0]                 remap_live,
+    input logic [      L_MAX-1:0][N_MAX-2:0]      psum,
+    input logic [      N_MAX-2:0]                 psum_top_mask,
 
     // Bank port and read bypasses
     input logic                      issue_valid,
@@ -247,6 +258,112 @@ module hfs_core_checker
       );
   end
 
+  // A written row belongs to the writing lane, so its own pointer must
+  // select its bank as well as the count being one.
+  logic [L_MAX-1:0] late_own;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L_MAX; lane++) begin
+      late_own[lane] <= live[lane] && (llr_pointer[lane][exec_stage] == LANE_W'(lane));
+    end
+  end
+
+  for (genvar owner = 0; owner < L_MAX; owner++) begin : g_own_pointer
+    a_llr_write_own_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (|bank_we[owner]) |-> live[owner]
+                              && (llr_pointer[owner][late_stage] == LANE_W'(owner))
+                              && late_own[owner]);
+
+    a_flop_write_own_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        exec_valid && exec_flops_out && live[owner]
+        |-> llr_pointer[owner][exec_stage] == LANE_W'(owner));
+
+    a_psum_write_own_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        combine_seen && combine_lanes[owner]
+        |-> psum_pointer[owner][combine_stage_seen] == LANE_W'(owner));
+
+    // Partial sums move only on a combine, and only in its top stage
+    a_psum_only_on_combine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(combine_valid && live[owner]) |=> $stable(
+        psum[owner]
+    ));
+
+    a_psum_only_top_stage :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        combine_valid && live[owner] |=> (psum[owner] & ~$past(
+        psum_top_mask
+    )) == ($past(
+        psum[owner]
+    ) & ~$past(
+        psum_top_mask
+    )));
+  end
+
+  // ==========================================================================
+  // Issue stream and selection outcome
+  // ==========================================================================
+  // The rows of an operation share one stage and the first opens with
+  // issue_first. A decode starts and a selection lands only with no row in
+  // flight and no macro write still to come.
+
+  logic               in_op;
+  logic [STAGE_W-1:0] op_stage;
+  logic [        1:0] issued;
+  logic               quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_op  <= 1'b0;
+      issued <= '0;
+    end else begin
+      issued <= {issued[0], issue_valid};
+      if (issue_valid) begin
+        in_op <= !issue_last;
+      end
+    end
+    if (issue_valid && issue_first) begin
+      op_stage <= issue_stage;
+    end
+  end
+
+  assign quiet = !in_op && !issue_valid && (issued == '0);
+
+  a_issue_below_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> issue_stage < STAGE_W'(n_log2));
+
+  a_issue_one_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && in_op |-> issue_stage == op_stage);
+
+  a_issue_opens_first :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && !in_op |-> issue_first);
+
+  a_combine_below_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      combine_valid |-> (combine_top < STAGE_W'(n_log2)) && (combine_stage <= combine_top));
+
+  a_remap_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start || remap_valid |-> quiet && !combine_valid);
+
+  a_start_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !remap_valid);
+
+  for (genvar lane = 0; lane < L_MAX; lane++) begin : g_remap
+    a_remap_parent_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        remap_valid |-> int'(remap_parent[lane]) < L_MAX);
+
+    a_remap_parent_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        remap_valid && remap_live[lane] |-> live[remap_parent[lane]]);
+  end
+
   // ==========================================================================
   // Decide handshake
   // ==========================================================================
@@ -389,7 +506,16 @@ bind hfs_scl_core hfs_core_checker #(
     .remap_valid   (remap_valid),
     .start         (start),
     .combine_valid (combine_valid),
+    .combine_stage (combine_stage),
     .combine_top   (combine_top),
+    .n_log2        (n_log2),
+    .issue_first   (issue_first),
+    .issue_last    (issue_last),
+    .issue_stage   (issue_stage),
+    .remap_parent  (remap_parent),
+    .remap_live    (decide.live),
+    .psum          (u_psum_network.psum),
+    .psum_top_mask (u_psum_network.top_mask),
     .issue_valid   (issue_valid),
     .issue_macro   (u_datapath.in_macro),
     .bank_re       (bank.re),
