@@ -17,11 +17,11 @@ cover: depth 24
 prove: smtbmc yices
 cover: smtbmc yices
 
-# The elements, the CRC and path bits and the macros are cut to free
-# outputs. Decode timing does not depend on their values, and a free early
-# stop only shortens a decode.
+# The elements, the CRC and path bits are cut to free outputs, and the
+# macro read data is a free input. Decode timing does not depend on their
+# values, and a free early stop only shortens a decode.
 [script]
-read_slang --blackboxed-module fakeregfile_32x46 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv fakeregfile_32x46.sv hfs_flop_array.sv hfs_rf_1r1w.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+read_slang --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
 cutpoint -blackbox
 prep -top hfs_progress_formal
 
@@ -33,9 +33,7 @@ rtl/hfs_code_if.sv
 rtl/hfs_chan_if.sv
 rtl/hfs_outcome_if.sv
 rtl/hfs_decide_if.sv
-dv/models/fakeregfile_32x46.sv
-rtl/hfs_flop_array.sv
-rtl/hfs_rf_1r1w.sv
+rtl/hfs_bank_if.sv
 rtl/hfs_sc_pe.sv
 rtl/hfs_llr_mem.sv
 rtl/hfs_sc_datapath.sv

@@ -8,7 +8,7 @@ module hfs_progress_formal
     parameter  int L_MAX         = 2,
     parameter  int CODE_LOG2     = 5,
     parameter  int BOUND         = 311,
-    parameter  int WRITE_LATENCY = 1,
+    parameter  int WRITE_LATENCY = 2,
     localparam int N             = 1 << CODE_LOG2
 ) (
     input logic clk,
@@ -28,7 +28,10 @@ module hfs_progress_formal
     input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b,
 
     // RNTI table
-    input logic [RNTI_ENTRIES-1:0][RNTI_W-1:0] rnti_value
+    input logic [RNTI_ENTRIES-1:0][RNTI_W-1:0] rnti_value,
+
+    // Bank array read data
+    input logic [L_MAX-1:0][1:0][ROW_LLRS-1:0][LLR_W-1:0] bank_rdata
 );
 
   localparam int COUNT_W = $clog2(BOUND + 2);
@@ -125,6 +128,7 @@ module hfs_progress_formal
   hfs_chan_if chan ();
   hfs_cfg_if cfg ();
   hfs_outcome_if #(.L_MAX(L_MAX)) outcome ();
+  hfs_bank_if #(.L_MAX(L_MAX)) bank ();
 
   logic full_q;
 
@@ -143,6 +147,7 @@ module hfs_progress_formal
   assign chan.rdata_b    = chan_rdata_b;
   assign cfg.rnti_value  = rnti_value;
   assign outcome.ready   = 1'b1;
+  assign bank.rdata      = bank_rdata;
 
   // ==========================================================================
   // Unit under proof
@@ -156,6 +161,7 @@ module hfs_progress_formal
       .cfg    (cfg.core),
       .code   (code.dst),
       .chan   (chan.reader),
+      .bank   (bank.core),
       .outcome(outcome.src)
   );
 
@@ -275,6 +281,7 @@ module hfs_progress_formal
 
   // Walk states, in the order of the sequencer's enumeration
   localparam logic [3:0] WALK_IDLE = 4'd0;
+  localparam logic [3:0] WALK_PREP = 4'd1;
   localparam logic [3:0] WALK_START = 4'd2;
   localparam logic [3:0] WALK_ISSUE = 4'd3;
   localparam logic [3:0] WALK_ARRIVE = 4'd4;
@@ -453,6 +460,9 @@ module hfs_progress_formal
 
       // Cost potential and the walk state it rests on
       assert (PROVED <= BOUND);
+      if (valid_q) begin
+        assert ((hyp_q.list_size != '0) && (hyp_q.list_size <= LIST_SIZE_W'(L_MAX)));
+      end
       if (decoding_q) begin
         assert (cycles_q < COUNT_W'(PROVED));
         assert (SUM_W'(cycles_q) + potential <= SUM_W'(PROVED));
@@ -502,6 +512,15 @@ module hfs_progress_formal
         end
       end else begin
         assert (walk_state <= WALK_START);
+        if (walk_state == WALK_START) begin
+          assert (valid_q);
+          assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
+          assert ((u_core.u_sequencer.list_size != '0)
+                  && (u_core.u_sequencer.list_size <= LIST_SIZE_W'(L_MAX)));
+        end
+        if (walk_state == WALK_PREP) begin
+          assert (valid_q);
+        end
         if (walk_state != WALK_IDLE) begin
           assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
           assert (!u_core.u_sequencer.op_g && (u_core.u_sequencer.op_row == '0));
@@ -518,6 +537,9 @@ module hfs_progress_formal
         if (walk_state == WALK_FORK_WAIT) begin
           assert (selections == 3'(1));
         end
+      end
+      if (decoding_q && !start_queued_q) begin
+        assert (u_core.u_path_unit.list_size == u_core.u_sequencer.list_size);
       end
       if (decoding_q && !start_queued_q && !u_core.decide.resp_valid) begin
         assert (u_core.u_path_unit.live == live);
