@@ -140,8 +140,9 @@ checkers).
 5 Coverage
 ==========
 
-``make coverage`` builds every Verilator bench with line and user coverage, runs the
-tests of ``make test``, merges the data and counts the line points of ``rtl/*.sv``.
+``make test`` builds every Verilator bench once with line and user coverage and runs
+each test there, and ``make coverage`` merges the data of those same runs and counts the
+line points of ``rtl/*.sv``.
 Verilator's line points include every arm of ``if``, ``case`` and ``?:``, so the figure
 covers lines and branches together. Each exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The target fails below 90 percent or when a cover point
@@ -186,7 +187,23 @@ Unit                       Properties and method
                            order and in step for both consumers, take and hold, progress
                            within 4·count + 8 cycles; bounded check to depth 26 with at most
                            3 descriptors, because a full proof did not finish in 10 minutes
+``hfs_ownership``          every LLR and partial-sum row of ``hfs_sc_datapath`` and
+                           ``hfs_psum_network`` is written only while the writing lane
+                           alone references it, at ``L_MAX`` = 4 for N = 32 to 512, with the
+                           issue stream, remaps, combines and starts free within the
+                           sequencer's rules and the macro write one cycle late; proof by
+                           abc pdr
+``hfs_progress``           the decode core at ``L_MAX`` = 2, N = 32, with free code tables,
+                           keeps the rules that the ownership proof assumes and ends a
+                           decode within 231 cycles (the specification's bound scaled to
+                           N = 32 is 311); k-induction with k = 30, not yet closed
 =========================  ===================================================================
+
+The ownership harness drives the pointer logic with free inputs, so it covers orders of
+operations that no test reaches. Its rules on the inputs (operations are runs of rows of
+one stage, starts and remaps only with nothing in flight, every parent of a live lane was
+live) are asserted on the real sequencer and path unit by the core checker in every test
+and by the progress harness.
 
 Each ``.sby`` file also has a cover task that shows its harness reaches the states the
 properties are about.
