@@ -83,6 +83,8 @@ module hfs_core_checker
     input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b
 );
 
+  localparam int LANE_INDEX_W = (L_MAX > 1) ? $clog2(L_MAX) : 1;
+
   // ==========================================================================
   // Reference counts
   // ==========================================================================
@@ -361,7 +363,7 @@ module hfs_core_checker
 
     a_remap_parent_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-        remap_valid && remap_live[lane] |-> live[remap_parent[lane]]);
+        remap_valid && remap_live[lane] |-> live[LANE_INDEX_W'(remap_parent[lane])]);
   end
 
   // ==========================================================================
