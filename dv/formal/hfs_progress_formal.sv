@@ -473,8 +473,7 @@ module hfs_progress_formal
         assert (valid_q);
         assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
         assert (u_core.u_sequencer.queue_count <= 3'(u_core.u_sequencer.REQUEST_DEPTH));
-        assert ((u_core.u_sequencer.list_size != '0)
-                && (u_core.u_sequencer.list_size <= LIST_SIZE_W'(L_MAX)));
+        assert (u_core.u_sequencer.list_size == hyp_q.list_size);
         if (start_queued_q) begin
           assert ((u_core.u_sequencer.queue_count != '0) && !u_core.u_path_unit.select_busy);
           assert (u_core.decide.op == DEC_START);
@@ -515,8 +514,7 @@ module hfs_progress_formal
         if (walk_state == WALK_START) begin
           assert (valid_q);
           assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
-          assert ((u_core.u_sequencer.list_size != '0)
-                  && (u_core.u_sequencer.list_size <= LIST_SIZE_W'(L_MAX)));
+          assert (u_core.u_sequencer.list_size == hyp_q.list_size);
         end
         if (walk_state == WALK_PREP) begin
           assert (valid_q);
@@ -539,7 +537,7 @@ module hfs_progress_formal
         end
       end
       if (decoding_q && !start_queued_q) begin
-        assert (u_core.u_path_unit.list_size == u_core.u_sequencer.list_size);
+        assert (u_core.u_path_unit.list_size == hyp_q.list_size);
       end
       if (decoding_q && !start_queued_q && !u_core.decide.resp_valid) begin
         assert (u_core.u_path_unit.live == live);
