@@ -27,6 +27,15 @@ is known to fail.
        100,000 cells and the code constructor, partial sums and datapath about 45,000
        each. No layout has been run, and the gate-level checks of the netlist have not
        been run.
+   * - Progress proof not closed
+     - ``hfs_progress/prove`` (the decode core at ``L_MAX`` = 2, N = 32 ends a decode
+       within 231 cycles) fails its k-induction at k = 30. Its base case holds to depth
+       30 and its cover task passes. The induction counterexample stays about 16
+       cycles in a stage-3 rate-1 node with one fork, against a weight of 16 in the
+       harness's cost measure, and it is not yet known whether the weight is one or two
+       cycles low or the state is unreachable. The task runs in ``make formal`` and is
+       listed in ``FORMAL_KNOWN_FAILING``, so it is reported without failing the
+       target. It takes about 13 minutes.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
