@@ -277,42 +277,61 @@ link: $(MODEL_CLI) $(BUILD)/top/sim
 # ----------------------------------------------------------------------------
 # Both run the OpenROAD flow in $(FLOW_HOME) from syn/config.mk and
 # syn/constraints.sdc, and both start from empty folders, because the flow
-# does not notice a change of L_MAX. synth stops at the floorplan, where the
-# netlist is timed before any buffer is added. pnr lays the block out at
-# L_MAX = 2, because the full size is past 40,000 cells, and it stops after
-# synthesis when the reduced netlist is past that count as well.
+# does not notice a change of parameters. synth takes the whole block and
+# stops at the floorplan, where the netlist is timed before any buffer is
+# added. pnr lays out the pieces of syn/config.mk one after another, each in
+# $(PNR_DIR)/<piece>, and stops a piece after synthesis when it is past the
+# cell limit. One piece runs alone as pnr/<piece>.
 
 FLOW_CONFIG := $(CURDIR)/syn/config.mk
 FLOW_REPORT := $(CURDIR)/syn/report.tcl
-FLOW_JOBS   := 2
+FLOW_JOBS   := 4
 FLOW_STEPS  := logs objects reports results
 SYNTH_DIR   := $(abspath $(BUILD)/syn)
 SYNTH_L_MAX := 8
 PNR_DIR     := $(abspath $(BUILD)/pnr)
-PNR_L_MAX   := 2
+PNR_PIECES  := control result code_nodes code_pi code
 
 flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(1) L_MAX=$(2) NUM_CORES=$(FLOW_JOBS)
+	DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(1) HFS_PIECE=$(2) L_MAX=$(SYNTH_L_MAX) \
+	NUM_CORES=$(FLOW_JOBS)
 
 flow_report = HFS_STAGE=$(3) $(call flow_make,$(1),$(2)) run \
 	RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_$(3)
 
-.PHONY: synth pnr flow-home
+.PHONY: synth pnr flow-home $(addprefix pnr/,$(PNR_PIECES))
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
 
 synth: flow-home
 	rm -rf $(addprefix $(SYNTH_DIR)/,$(FLOW_STEPS))
-	$(call flow_make,$(SYNTH_DIR),$(SYNTH_L_MAX)) synth 2_1_floorplan
-	$(call flow_report,$(SYNTH_DIR),$(SYNTH_L_MAX),synth)
+	$(call flow_make,$(SYNTH_DIR),top) synth 2_1_floorplan
+	$(call flow_report,$(SYNTH_DIR),top,synth)
 
+# The pieces run one at a time whatever -j says, because one layout takes
+# most of the memory of the machine.
 pnr: flow-home
-	rm -rf $(addprefix $(PNR_DIR)/,$(FLOW_STEPS))
-	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) synth
-	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),size)
-	$(call flow_make,$(PNR_DIR),$(PNR_L_MAX)) finish
-	$(call flow_report,$(PNR_DIR),$(PNR_L_MAX),pnr)
+	@rm -f $(foreach piece,$(PNR_PIECES),$(PNR_DIR)/$(piece)/verdict)
+	@$(MAKE) --no-print-directory -j1 -k $(addprefix pnr/,$(PNR_PIECES)) || true
+	@passed=0; failed=0; \
+	for piece in $(PNR_PIECES); do \
+	  if [ "$$(cat $(PNR_DIR)/$$piece/verdict 2>/dev/null)" = pass ]; then \
+	    echo "PASS pnr/$$piece"; passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL pnr/$$piece: see $(PNR_DIR)/$$piece/logs"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(addprefix pnr/,$(PNR_PIECES)): pnr/%: flow-home
+	rm -rf $(addprefix $(PNR_DIR)/$*/,$(FLOW_STEPS) verdict)
+	$(call flow_make,$(PNR_DIR)/$*,$*) synth
+	$(call flow_report,$(PNR_DIR)/$*,$*,size)
+	$(call flow_make,$(PNR_DIR)/$*,$*) finish
+	$(call flow_report,$(PNR_DIR)/$*,$*,pnr)
+	echo pass > $(PNR_DIR)/$*/verdict
 
 # ----------------------------------------------------------------------------
 # Formal

@@ -8,13 +8,29 @@ HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_top.f
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
+# HFS_PIECE selects the build. top is the whole block at L_MAX, for
+# synthesis. Every other piece is one layout top with fixed parameters,
+# because the whole block is past the 40,000 cells that the flow routes here.
+# A piece whose unit has interface ports is laid out through its flat
+# wrapper in syn/, named after the piece's top module.
 
-export PLATFORM           = asap7
-export DESIGN_NAME        = hfs_top
+export PLATFORM  = asap7
+export HFS_PIECE ?= top
+export L_MAX     ?= 8
 
-# List size of the build, 8 for the shipped size
-export L_MAX             ?= 8
-export VERILOG_TOP_PARAMS = L_MAX $(L_MAX)
+# Piece         top module                   parameters
+PIECE.top        = hfs_top                    L_MAX $(L_MAX)
+PIECE.control    = hfs_control_layout         L_MAX 8
+PIECE.result     = hfs_result_layout          L_MAX 8
+PIECE.code_nodes = hfs_code_node_table
+PIECE.code_pi    = hfs_code_pi_table
+PIECE.code       = hfs_code_layout
+
+ifeq ($(PIECE.$(HFS_PIECE)),)
+  $(error unknown HFS_PIECE '$(HFS_PIECE)')
+endif
+export DESIGN_NAME        = $(firstword $(PIECE.$(HFS_PIECE)))
+export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(PIECE.$(HFS_PIECE))),$(PIECE.$(HFS_PIECE)))
 
 # Sources in file-list order. Comment and blank lines are dropped, and an
 # option line stops the build, because it would be passed on as a file name.
@@ -25,8 +41,9 @@ endif
 ifeq ($(strip $(HFS_SOURCES)),)
   $(error $(HFS_FILELIST) lists no sources)
 endif
+HFS_WRAPPER := $(patsubst $(HFS_ROOT)/%,%,$(wildcard $(HFS_ROOT)/syn/$(DESIGN_NAME).sv))
 
-export VERILOG_FILES      = $(addprefix $(HFS_ROOT)/,$(HFS_SOURCES))
+export VERILOG_FILES      = $(addprefix $(HFS_ROOT)/,$(HFS_SOURCES) $(HFS_WRAPPER))
 export SDC_FILE           = $(HFS_ROOT)/syn/constraints.sdc
 
 # ----------------------------------------------------------------------------

@@ -1,8 +1,8 @@
 # ----------------------------------------------------------------------------
-# constraints.sdc : timing constraints of hfs_top, 333 MHz
+# constraints.sdc : timing constraints of every build, 333 MHz
 # ----------------------------------------------------------------------------
 
-current_design hfs_top
+current_design $::env(DESIGN_NAME)
 
 # ----------------------------------------------------------------------------
 # Clock
@@ -16,7 +16,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port budgets
 # ----------------------------------------------------------------------------
 # Logic outside the block may use 30 % of the period on each side. The
-# minimum delays stand for one flop and a short wire in the neighbour.
+# minimum delays stand for one flop and a short wire in the neighbour. A
+# layout piece gets the same budgets on the unit ports that its wrapper
+# brings out, so a path that crosses a piece, such as a code-table lookup,
+# keeps 40 % of the period inside it.
 
 set io_max_delay [expr {0.30 * $clk_period}]
 set io_min_delay 40

@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# report.tcl : area, macro, routing and timing checks of hfs_top
+# report.tcl : area, macro, routing and timing checks of a build
 # ----------------------------------------------------------------------------
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -20,6 +20,11 @@ if { [info exists ::env(HFS_STAGE)] } {
 }
 
 set failures 0
+
+set build "$::env(DESIGN_NAME)"
+if { [info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne "" } {
+  append build " [join $::env(VERILOG_TOP_PARAMS) =]"
+}
 
 proc give_up { message } {
   puts "ERROR: $message"
@@ -186,7 +191,7 @@ proc worst_slack { corner min_max } {
 # ----------------------------------------------------------------------------
 
 proc report_synth { } {
-  global max_cell_area_mm2 max_macro_bits min_slack_ps path_count
+  global build max_cell_area_mm2 max_macro_bits min_slack_ps path_count
 
   lassign [parse_synth_stat] cell_count cell_area macro_count macro_bits
   set cell_area_mm2 [expr { $cell_area * 1e-6 }]
@@ -213,7 +218,7 @@ proc report_synth { } {
   set setup_slack [lindex $path_rows 0 0]
 
   puts ""
-  puts "hfs_top L_MAX=$::env(L_MAX), synthesis and floorplan"
+  puts "$build, synthesis and floorplan"
   puts [format "  standard cells       %8d" $cell_count]
   puts [format "  standard-cell area   %8.4f mm2" $cell_area_mm2]
   puts [format "  macros               %8d" $macro_count]
@@ -242,12 +247,12 @@ proc report_synth { } {
 # after synthesis when the reduced build is still past that count.
 
 proc report_size { } {
-  global max_layout_cells
+  global build max_layout_cells
 
   lassign [parse_synth_stat] cell_count cell_area macro_count macro_bits
 
   puts ""
-  puts "hfs_top L_MAX=$::env(L_MAX), netlist for layout"
+  puts "$build, netlist for layout"
   puts [format "  standard cells       %8d" $cell_count]
   puts [format "  macros               %8d" $macro_count]
   puts ""
@@ -259,8 +264,38 @@ proc report_size { } {
 # ----------------------------------------------------------------------------
 # Routed layout
 # ----------------------------------------------------------------------------
+# Fill, tap and other physical-only cells are left out of the cell count and
+# the area, which are those of the logic, clock tree and buffers.
 
-proc count_unrouted_nets { } {
+proc count_cells { } {
+  set block [ord::get_db_block]
+  set units [expr { double([$block getDbUnitsPerMicron]) }]
+  set cells 0
+  set macros 0
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    switch -glob -- [$master getType] {
+      CORE_SPACER - CORE_WELLTAP - CORE_ANTENNACELL - ENDCAP* {
+        continue
+      }
+      BLOCK* {
+        incr macros
+      }
+      CORE* {
+        incr cells
+      }
+      default {
+        give_up "instance [$inst getName] has master type [$master getType]"
+      }
+    }
+    set area [expr { $area + [$master getWidth] * [$master getHeight] / ($units * $units) }]
+  }
+  return [list $cells $macros $area]
+}
+
+proc count_nets { } {
+  set routed 0
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
     if { [$net getSigType] in {POWER GROUND} } {
@@ -275,23 +310,33 @@ proc count_unrouted_nets { } {
         puts "  unrouted net [$net getName]"
       }
       incr unrouted
+    } else {
+      incr routed
     }
   }
-  return $unrouted
+  return [list $routed $unrouted]
 }
 
+# The router writes one group of lines per violation, or nothing when the
+# layout is clean. Any other line stops the run.
 proc count_drc_violations { } {
   set count 0
   foreach line [split [read_report 5_route_drc.rpt] "\n"] {
-    if { [regexp -nocase {violation type} $line] } {
+    set text [string trim $line]
+    if { [regexp {^violation type:} $text] } {
       incr count
+    } elseif { $text eq "" || [regexp {^(srcs|comment):} $text] \
+        || [regexp {^bbox = \(.*\) on Layer \S+$} $text] } {
+      continue
+    } else {
+      give_up "5_route_drc.rpt: unparsed line '$text'"
     }
   }
   return $count
 }
 
 proc report_pnr { } {
-  global min_slack_ps path_count
+  global build min_slack_ps path_count
 
   load_design 6_final.odb 6_final.sdc
   set spef $::env(RESULTS_DIR)/6_final.spef
@@ -303,12 +348,16 @@ proc report_pnr { } {
   }
   set_propagated_clock [all_clocks]
 
-  set unrouted [count_unrouted_nets]
+  lassign [count_cells] cells macros area
+  lassign [count_nets] routed unrouted
   set violations [count_drc_violations]
 
   puts ""
-  puts "hfs_top L_MAX=$::env(L_MAX), routed layout"
-  puts [format "  instances            %8d" [llength [[ord::get_db_block] getInsts]]]
+  puts "$build, routed layout"
+  puts [format "  standard cells       %8d" $cells]
+  puts [format "  macros               %8d" $macros]
+  puts [format "  cell area            %8.1f um2" $area]
+  puts [format "  routed nets          %8d" $routed]
   puts [format "  unrouted nets        %8d" $unrouted]
   puts [format "  router DRC           %8d" $violations]
 
@@ -324,6 +373,10 @@ proc report_pnr { } {
   puts ""
   puts "Worst setup paths at corner WC"
   list_paths [find_paths -path_delay max -corner WC \
+    -group_path_count $path_count -endpoint_path_count 1]
+  puts ""
+  puts "Worst hold paths at corner BC"
+  list_paths [find_paths -path_delay min -corner BC \
     -group_path_count $path_count -endpoint_path_count 1]
   puts ""
 
