@@ -18,10 +18,14 @@ export PLATFORM  = asap7
 export HFS_PIECE ?= top
 export L_MAX     ?= 8
 
-# Piece         top module                   parameters
-PIECE.top        = hfs_top                    L_MAX $(L_MAX)
-PIECE.control    = hfs_control_layout         L_MAX 8
-PIECE.result     = hfs_result_layout          L_MAX 8
+# The code constructor synthesizes to about 50,000 cells and has no size
+# parameter, so its piece fails the size check of make pnr. Its two tables,
+# most of its cells, are also laid out alone as code_nodes and code_pi.
+
+# piece            top module            parameters
+PIECE.top        = hfs_top               L_MAX $(L_MAX)
+PIECE.control    = hfs_control_layout    L_MAX 8
+PIECE.result     = hfs_result_layout     L_MAX 8
 PIECE.code_nodes = hfs_code_node_table
 PIECE.code_pi    = hfs_code_pi_table
 PIECE.code       = hfs_code_layout

@@ -284,12 +284,12 @@ proc count_cells { } {
       }
       CORE* {
         incr cells
+        set area [expr { $area + [$master getWidth] * [$master getHeight] / ($units * $units) }]
       }
       default {
         give_up "instance [$inst getName] has master type [$master getType]"
       }
     }
-    set area [expr { $area + [$master getWidth] * [$master getHeight] / ($units * $units) }]
   }
   return [list $cells $macros $area]
 }
@@ -356,7 +356,7 @@ proc report_pnr { } {
   puts "$build, routed layout"
   puts [format "  standard cells       %8d" $cells]
   puts [format "  macros               %8d" $macros]
-  puts [format "  cell area            %8.1f um2" $area]
+  puts [format "  standard-cell area   %8.1f um2" $area]
   puts [format "  routed nets          %8d" $routed]
   puts [format "  unrouted nets        %8d" $unrouted]
   puts [format "  router DRC           %8d" $violations]
