@@ -5,28 +5,28 @@
 module hfs_code_layout
   import hfs_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Hypothesis from the scheduler
-    input  logic                hyp_valid,
-    output logic                hyp_ready,
-    input  hyp_t                hyp,
+    input  logic hyp_valid,
+    output logic hyp_ready,
+    input  hyp_t hyp,
 
     // Code tables to the decode core
-    output logic                code_valid,
-    input  logic                code_done,
-    output hyp_t                code_hyp,
-    output logic [N_LOG2_W-1:0] code_n_log2,
-    output logic [   CRC_W-1:0] code_crc_init,
-    input  logic [ STAGE_W-1:0] node_stage_a,
-    input  logic [  NODE_W-1:0] node_index_a,
-    output node_type_e          node_type_a,
-    input  logic [ STAGE_W-1:0] node_stage_b,
-    input  logic [  NODE_W-1:0] node_index_b,
-    output node_type_e          node_type_b,
-    input  logic [     K_W-1:0] info_index,
-    output logic [    PI_W-1:0] pi
+    output logic                      code_valid,
+    input  logic                      code_done,
+    output hyp_t                      code_hyp,
+    output logic       [N_LOG2_W-1:0] code_n_log2,
+    output logic       [   CRC_W-1:0] code_crc_init,
+    input  logic       [ STAGE_W-1:0] node_stage_a,
+    input  logic       [  NODE_W-1:0] node_index_a,
+    output node_type_e                node_type_a,
+    input  logic       [ STAGE_W-1:0] node_stage_b,
+    input  logic       [  NODE_W-1:0] node_index_b,
+    output node_type_e                node_type_b,
+    input  logic       [     K_W-1:0] info_index,
+    output logic       [    PI_W-1:0] pi
 );
 
   hfs_hyp_if hyp_bus ();
@@ -36,9 +36,9 @@ module hfs_code_layout
   // Port binding
   // ==========================================================================
 
-  assign hyp_bus.valid = hyp_valid;
-  assign hyp_bus.hyp   = hyp;
-  assign hyp_ready     = hyp_bus.ready;
+  assign hyp_bus.valid         = hyp_valid;
+  assign hyp_bus.hyp           = hyp;
+  assign hyp_ready             = hyp_bus.ready;
 
   assign code_valid            = code_bus.valid;
   assign code_bus.done         = code_done;

@@ -7,34 +7,34 @@ module hfs_result_layout
 #(
     parameter int L_MAX = 8
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // RNTI enables from the registers
-    input  logic [           RNTI_ENTRIES-1:0] rnti_enable,
+    input logic [RNTI_ENTRIES-1:0] rnti_enable,
 
     // Record order from the scheduler
-    input  logic                               record_cmd_valid,
-    output logic                               record_cmd_ready,
-    input  rec_cmd_t                           record_cmd,
-    output logic                               record_cmd_drained,
+    input  logic     record_cmd_valid,
+    output logic     record_cmd_ready,
+    input  rec_cmd_t record_cmd,
+    output logic     record_cmd_drained,
 
     // Decoded lanes from the decode core
-    input  logic                               outcome_valid,
-    output logic                               outcome_ready,
-    input  logic [             DESC_IDX_W-1:0] outcome_tag,
-    input  logic                               outcome_pbch,
-    input  logic                               outcome_stopped,
-    input  logic [                  L_MAX-1:0] outcome_live,
-    input  logic [L_MAX-1:0][RNTI_ENTRIES-1:0] outcome_mask,
-    input  logic [L_MAX-1:0][    METRIC_W-1:0] outcome_metric,
-    input  logic [L_MAX-1:0][       A_MAX-1:0] outcome_bits,
+    input  logic                                    outcome_valid,
+    output logic                                    outcome_ready,
+    input  logic [DESC_IDX_W-1:0]                   outcome_tag,
+    input  logic                                    outcome_pbch,
+    input  logic                                    outcome_stopped,
+    input  logic [     L_MAX-1:0]                   outcome_live,
+    input  logic [     L_MAX-1:0][RNTI_ENTRIES-1:0] outcome_mask,
+    input  logic [     L_MAX-1:0][    METRIC_W-1:0] outcome_metric,
+    input  logic [     L_MAX-1:0][       A_MAX-1:0] outcome_bits,
 
     // Result records
-    output logic [             OUT_BEAT_W-1:0] m_axis_tdata,
-    output logic                               m_axis_tvalid,
-    input  logic                               m_axis_tready,
-    output logic                               m_axis_tlast
+    output logic [OUT_BEAT_W-1:0] m_axis_tdata,
+    output logic                  m_axis_tvalid,
+    input  logic                  m_axis_tready,
+    output logic                  m_axis_tlast
 );
 
   hfs_cfg_if cfg ();
@@ -46,22 +46,22 @@ module hfs_result_layout
   // Port binding
   // ==========================================================================
 
-  assign cfg.rnti_enable = rnti_enable;
+  assign cfg.rnti_enable      = rnti_enable;
 
   assign record_cmd_bus.valid = record_cmd_valid;
   assign record_cmd_ready     = record_cmd_bus.ready;
   assign record_cmd_bus.cmd   = record_cmd;
   assign record_cmd_drained   = record_cmd_bus.drained;
 
-  assign outcome.valid   = outcome_valid;
-  assign outcome_ready   = outcome.ready;
-  assign outcome.tag     = outcome_tag;
-  assign outcome.pbch    = outcome_pbch;
-  assign outcome.stopped = outcome_stopped;
-  assign outcome.live    = outcome_live;
-  assign outcome.mask    = outcome_mask;
-  assign outcome.metric  = outcome_metric;
-  assign outcome.bits    = outcome_bits;
+  assign outcome.valid        = outcome_valid;
+  assign outcome_ready        = outcome.ready;
+  assign outcome.tag          = outcome_tag;
+  assign outcome.pbch         = outcome_pbch;
+  assign outcome.stopped      = outcome_stopped;
+  assign outcome.live         = outcome_live;
+  assign outcome.mask         = outcome_mask;
+  assign outcome.metric       = outcome_metric;
+  assign outcome.bits         = outcome_bits;
 
   // ==========================================================================
   // Units
