@@ -32,23 +32,40 @@ gl-inputs:
 # internals, so they are left out. Verilator runs the cells two-state, from
 # the random initial state of the RTL tests.
 #
-# The gates come from the PDK models, but the flops do not. Their UDP models
-# give several times the C++ of a plain flop, so the build takes the flow's
-# own flop models (dff.v) and dv/gl/gl_flops.v instead. Model functions are
-# split, because the compiler slows down steeply on the huge evaluation
-# functions of a flat netlist.
-#
-# Verilator 5.052 inlines the cell instances in a time that grows about with
-# the square of their number, so the build of a full-size netlist of about
-# 490,000 cells is expected to take hours and has not been completed.
-# GL_BUILD_TIMEOUT bounds it, and a build that runs out fails.
+# Verilator 5.052 inlines cell instances in a time that grows about with the
+# square of their number, and it had not finished a full-size netlist after
+# 30 minutes. Yosys therefore reads the netlist with the PDK's gate models,
+# flattens it and writes one module of plain gates and flops, and Verilator
+# builds that. The gate models are copied into the build folder without their
+# specify blocks and UDP tables, which Yosys cannot parse. Neither is used by
+# a gate, and the flop UDPs are replaced by dv/gl/gl_flops.v, the only flop
+# cell being DFFHQx4. Yosys only removes unconnected wires and cells on the
+# way, and the macros stay instances of their simulation model.
+
+GL_GATE_COPIES := $(addprefix $(GL_BUILD)/cells/,$(notdir $(GL_GATES)))
+GL_FLAT        := $(GL_BUILD)/flat/$(TOP).v
+
+$(GL_BUILD)/cells/%.v: $(GL_CELLS)/%.v
+	@mkdir -p $(@D)
+	@sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^primitive/,/^endprimitive/d' $< > $@
+
+GL_FLAT_SCRIPT := \
+	read_verilog -lib $(MACRO_STUB); \
+	read_verilog $(GL_GATE_COPIES) dv/gl/gl_flops.v; \
+	read_verilog $(GL_NETLIST); \
+	hierarchy -check -top $(TOP); \
+	flatten; proc -noopt; opt_clean -purge; stat; \
+	write_verilog -noattr $(GL_FLAT)
+
+$(GL_FLAT): $(GL_NETLIST) $(GL_GATE_COPIES) dv/gl/gl_flops.v $(MACRO_STUB) | gl-inputs
+	@mkdir -p $(@D)
+	@echo "gl flatten: $(GL_NETLIST)"
+	@TMPDIR=/tmp timeout $(GL_BUILD_TIMEOUT) $(YOSYS) -q -l $(@D)/yosys.log -p '$(GL_FLAT_SCRIPT)' \
+	  > $(@D)/yosys.out 2>&1 || { rm -f $@; tail -n 40 $(@D)/yosys.out; exit 1; }
 
 GL_TOP_SRCS := \
 	$(MACRO_MODEL) \
-	$(GL_GATES) \
-	$(GL_CELLS)/dff.v \
-	dv/gl/gl_flops.v \
-	$(GL_NETLIST) \
+	$(GL_FLAT) \
 	rtl/hfs_pkg.sv \
 	$(filter-out $(MACRO_MODEL) $(TOP_RTL_SRCS) rtl/checkers/%,$(top_SRCS))
 
