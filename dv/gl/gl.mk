@@ -10,7 +10,7 @@ GL_L_MAX         ?= $(SYNTH_L_MAX)
 GL_TEST          ?= job_blind_l2
 GL_SEED          ?= 1
 GL_TIMEOUT       ?= 7200
-GL_BUILD_TIMEOUT ?= 14400
+GL_BUILD_TIMEOUT ?= 3600
 GL_BUILD         := $(BUILD)/gl
 GL_CELLS         := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_MODELS        := $(sort $(wildcard $(GL_CELLS)/*RVT*.v)) $(GL_CELLS)/empty.v
@@ -33,17 +33,21 @@ gl-inputs:
 # the random initial state of the RTL tests.
 #
 # Verilator 5.052 inlines cell instances in a time that grows about with the
-# square of their number, and it had not finished a full-size netlist after
-# 30 minutes. Yosys therefore reads the netlist with the PDK's gate models,
-# flattens it and writes one module of plain gates and flops, and Verilator
-# builds that. The gate models are copied into the build folder without their
-# specify blocks and UDP tables, which Yosys cannot parse. Neither is used by
-# a gate, and the flop UDPs are replaced by dv/gl/gl_flops.v, the only flop
-# cell being DFFHQx4. Yosys only removes unconnected wires and cells on the
-# way, and the macros stay instances of their simulation model.
+# square of their number and had not finished a full-size netlist in 30
+# minutes. Yosys therefore reads the netlist with the PDK's gate models,
+# flattens it and writes one module of plain gates and flops for Verilator.
+# The models are copied without their specify blocks and UDP tables, which
+# Yosys cannot parse and no gate uses. The flops come from dv/gl/gl_flops.v
+# instead, DFFHQx4 being the only flop cell. Yosys only removes unconnected
+# wires and cells on the way, and the macros stay instances of their model.
+#
+# On the full-size netlist of about 400,000 cells the flattening takes about
+# 3 minutes and 5.6 GB, the Verilator build about 10 minutes and 4.6 GB, and
+# job_blind_l2 runs in a few seconds. GL_BUILD_TIMEOUT bounds each build step.
 
 GL_GATE_COPIES := $(addprefix $(GL_BUILD)/cells/,$(notdir $(GL_GATES)))
 GL_FLAT        := $(GL_BUILD)/flat/$(TOP).v
+GL_FLAT_SOURCE := $(GL_BUILD)/flat/netlist.txt
 
 $(GL_BUILD)/cells/%.v: $(GL_CELLS)/%.v
 	@mkdir -p $(@D)
@@ -57,7 +61,15 @@ GL_FLAT_SCRIPT := \
 	flatten; proc -noopt; opt_clean -purge; stat; \
 	write_verilog -noattr $(GL_FLAT)
 
-$(GL_FLAT): $(GL_NETLIST) $(GL_GATE_COPIES) dv/gl/gl_flops.v $(MACRO_STUB) | gl-inputs
+# The stamp holds the netlist's path and changes only with it, so pointing
+# GL_NETLIST at an older netlist still rebuilds the flat one.
+$(GL_FLAT_SOURCE): FORCE
+	@mkdir -p $(@D)
+	@echo '$(abspath $(GL_NETLIST))' | cmp -s - $@ || echo '$(abspath $(GL_NETLIST))' > $@
+
+FORCE:
+
+$(GL_FLAT): $(GL_NETLIST) $(GL_FLAT_SOURCE) $(GL_GATE_COPIES) dv/gl/gl_flops.v $(MACRO_STUB) | gl-inputs
 	@mkdir -p $(@D)
 	@echo "gl flatten: $(GL_NETLIST)"
 	@TMPDIR=/tmp timeout $(GL_BUILD_TIMEOUT) $(YOSYS) -q -l $(@D)/yosys.log -p '$(GL_FLAT_SCRIPT)' \
@@ -72,10 +84,11 @@ GL_TOP_SRCS := \
 GL_TOP_FLAGS := --binary -j 2 --timing --assert \
 	--x-assign unique --x-initial unique --output-split-cfuncs 1000 \
 	+define+HFS_GATE_LEVEL -GL_MAX=$(GL_L_MAX) \
-	--top-module $(top_TOP) $(top_FLAGS) dv/gl/gl.vlt
+	--top-module $(top_TOP) $(top_FLAGS)
 
-$(GL_BUILD)/top/sim: $(GL_TOP_SRCS) $(top_CSRCS) $(top_DEPS) dv/gl/gl.vlt | gl-inputs
+$(GL_BUILD)/top/sim: $(GL_TOP_SRCS) $(top_CSRCS) $(top_DEPS) | gl-inputs
 	@mkdir -p $(GL_BUILD)/top
+	@rm -f $@
 	@echo "gl build: $(top_TOP) on $(GL_NETLIST), bound checkers left out"
 	@timeout $(GL_BUILD_TIMEOUT) $(VERILATOR) $(GL_TOP_FLAGS) -Mdir $(GL_BUILD)/top/obj -o ../sim \
 	  $(GL_TOP_SRCS) $(top_CSRCS) \
