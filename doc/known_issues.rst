@@ -18,15 +18,21 @@ is known to fail.
 
    * - Item
      - Reason
-   * - Layout not run
-     - ``make pnr`` is meant to lay the block out at ``L_MAX`` = 2, but the netlist at
-       that size still has about 272,000 cells, because most cells sit outside the
-       lanes (CCE buffer, code tables, channel buffer). That is past the 40,000 cells
-       the flow can route here, so the target stops after synthesis with a failure.
-       Unit by unit does not help yet either, because the CCE buffer alone is about
-       100,000 cells and the code constructor, partial sums and datapath about 45,000
-       each. No layout has been run, and the gate-level checks of the netlist have not
-       been run.
+   * - Layout not complete
+     - ``make pnr`` lays the block out in pieces of at most about 40,000 cells. The
+       control piece and the code constructor's node-type table are routed with no
+       DRC violation and positive setup and hold slack at both corners (README section
+       6). The interleaver table ran out of time, the result piece is synthesized but
+       not laid out, and the whole code constructor (50,002 cells) is past the size
+       limit, because it has no size parameter and only its two tables have flat ports.
+       The CCE buffer, rate recovery, channel buffer (about 30,000 cells alone at
+       ``L_MAX`` = 2), bank array and decode core (about 29,000 cells at ``L_MAX`` = 2)
+       are not pieces yet. ``make pnr`` therefore fails, and release 1.0 is not made.
+   * - Gate-level checks, one test
+     - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
+       two-state gates and plain flop models, so X is not propagated there. The X
+       check is ``gl-reset`` in Icarus. Neither target runs in CI, because both need
+       the netlist of ``make synth``.
    * - Progress proof not closed
      - ``hfs_progress/prove`` (the decode core at ``L_MAX`` = 2, N = 32 ends a decode
        within 231 cycles) fails its k-induction at k = 30. Its base case holds to depth
