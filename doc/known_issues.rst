@@ -38,17 +38,15 @@ is known to fail.
        within 231 cycles) fails its k-induction at k = 30. Its base case holds to depth
        30 and its cover task passes. The induction counterexample stays about 16
        cycles in a stage-3 rate-1 node with one fork, against a weight of 16 in the
-       harness's cost measure, and it is not yet known whether the weight is one or two
-       cycles low or the state is unreachable. The task runs in ``make formal`` and is
-       listed in ``FORMAL_KNOWN_FAILING``, so it is reported without failing the
-       target. It takes about 13 minutes.
+       harness's cost measure. A run with a larger rate-1 weight failed the same
+       assertion, so the counterexample is more likely an unreachable state that the
+       harness does not yet exclude. The task runs in ``make formal`` and is listed in
+       ``FORMAL_KNOWN_FAILING``, so it is reported without failing the target. It takes
+       about 13 minutes and can reach its 800 s limit on a loaded machine, which is
+       reported the same way.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
-   * - CI runs past its half-hour aim
-     - ``make coverage`` rebuilds every bench with coverage and ``make mutants``
-       rebuilds a bench for each of the 30 mutants, so a CI run takes about an hour on
-       8 cores.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
