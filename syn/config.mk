@@ -18,6 +18,11 @@ export PLATFORM  = asap7
 export HFS_PIECE ?= top
 export L_MAX     ?= 8
 
+# The decode core grows with the list size and is about 30,000 cells at
+# L_MAX = 2, so its piece is laid out at that size. Its lanes are copies of
+# one another, and the paths that cross lanes (path selection and the
+# partial-sum network) are wider at L_MAX = 8 than in this piece.
+#
 # The code constructor synthesizes to about 50,000 cells and has no size
 # parameter, so its piece fails the size check of make pnr. Its two tables,
 # most of its cells, are also laid out alone as code_nodes and code_pi.
@@ -26,6 +31,7 @@ export L_MAX     ?= 8
 PIECE.top        = hfs_top               L_MAX $(L_MAX)
 PIECE.control    = hfs_control_layout    L_MAX 8
 PIECE.result     = hfs_result_layout     L_MAX 8
+PIECE.core       = hfs_core_layout       L_MAX 2
 PIECE.code_nodes = hfs_code_node_table
 PIECE.code_pi    = hfs_code_pi_table
 PIECE.code       = hfs_code_layout
