@@ -18,8 +18,6 @@ module hfs_code_constructor
   localparam int COUNT_W = GROUP_W + 1;
   localparam int POS_GROUPS = N_MAX / GROUP;
   localparam int POS_GROUP_W = $clog2(POS_GROUPS);
-  localparam int PI_GROUPS = (K_MAX + GROUP - 1) / GROUP;
-  localparam int PI_GROUP_W = $clog2(PI_GROUPS);
   localparam int SIZE_W = N_LOG2_MAX + 1;
   localparam int SUBBLOCK_W = $clog2(SUBBLOCKS);
   localparam int SUBBLOCK_LOG2 = SUBBLOCK_W;
@@ -136,9 +134,6 @@ module hfs_code_constructor
   logic [POS_GROUP_W-1:0]            issue_group;
   logic [      GROUP-1:0][POS_W-1:0] reliability_position;
   logic [      GROUP-1:0][POS_W-1:0] rank_value;
-  logic [ PI_GROUP_W-1:0]            pi_group;
-  logic [      GROUP-1:0][ PI_W-1:0] pi_entry;
-  logic [      GROUP-1:0]            pi_present;
   logic [      CRC_W-1:0]            crc_row;
 
   hfs_polar_rom u_rom (
@@ -147,9 +142,6 @@ module hfs_code_constructor
       .reliability_position(reliability_position),
       .rank_group          (issue_group),
       .rank_value          (rank_value),
-      .pi_group            (pi_group),
-      .pi_entry            (pi_entry),
-      .pi_present          (pi_present),
       .crc_index           (build_hyp.a_len),
       .crc_row             (crc_row)
   );
@@ -479,9 +471,6 @@ module hfs_code_constructor
       .start     (accept),
       .k_len     (build_hyp.k_len),
       .built     (pi_built),
-      .pi_group  (pi_group),
-      .pi_entry  (pi_entry),
-      .pi_present(pi_present),
       .parity    (parity),
       .transfer  (transfer),
       .info_index(code.info_index),
