@@ -77,6 +77,15 @@ module hfs_code_pi_table
   localparam run_table_t RUN_LAST = run_last();
   localparam run_table_t RUN_TAIL = run_tail();
 
+  function automatic int run_first(int run);
+    return (run == 0) ? 0 : int'(RUN_LAST[run-1]) + 1;
+  endfunction
+
+  // Low index bits that cover one run
+  function automatic logic [K_W-1:0] run_mask(int run);
+    return K_W'((1 << $clog2(int'(RUN_LAST[run]) + 2 - run_first(run))) - 1);
+  endfunction
+
   // ==========================================================================
   // Build sequence
   // ==========================================================================
@@ -123,15 +132,13 @@ module hfs_code_pi_table
     logic [K_W-1:0] below;
     logic           low;
     logic           next_low;
-    int             first;
     total = '0;
     for (int run = 0; run < RUNS; run++) begin
-      first = (run == 0) ? 0 : int'(RUN_LAST[run-1]) + 1;
       below = '0;
-      for (int j = first; j <= int'(RUN_LAST[run]); j++) begin
+      for (int j = run_first(run); j <= int'(RUN_LAST[run]); j++) begin
         low      = PI_MAX[j] < offset;
         next_low = (j < int'(RUN_LAST[run])) && (PI_MAX[j+1] < offset);
-        if (low && !next_low) below = below | K_W'(j + 1 - first);
+        if (low && !next_low) below = below | K_W'(j + 1 - run_first(run));
       end
       total = total + below;
       dropped_next[run] = total;
@@ -171,27 +178,42 @@ module hfs_code_pi_table
   // ==========================================================================
 
   logic       [PI_W-1:0] read_offset;
-  run_table_t            read_dropped;
+  run_table_t            read_shift;
   run_table_t            read_end;
 
+  // Pattern index k of run r sits at k + dropped - first within the run.
   always_ff @(posedge clk) begin
     if (transfer) begin
-      read_offset  <= offset;
-      read_dropped <= dropped;
-      read_end     <= run_end;
+      read_offset <= offset;
+      read_end    <= run_end;
+      for (int run = 0; run < RUNS; run++) begin
+        read_shift[run] <= dropped[run] - K_W'(run_first(run));
+      end
     end
   end
 
-  // An index at or above K is outside the lookup contract.
+  // Every run is read in parallel, to keep the adder ahead of the table
+  // short, and the run of the index selects one. An index at or above K is
+  // outside the lookup contract.
   always_comb begin
-    logic [K_W-1:0] skip;
-    logic [K_W-1:0] entry;
-    skip = read_dropped[RUNS-1];
-    for (int run = RUNS - 2; run >= 0; run--) begin
-      if (info_index < read_end[run]) skip = read_dropped[run];
+    logic [K_W-1:0]  position;
+    logic [PI_W-1:0] value;
+    logic [PI_W-1:0] selected;
+    logic            in_run;
+    int              previous;
+    selected = '0;
+    for (int run = 0; run < RUNS; run++) begin
+      position = (info_index + read_shift[run]) & run_mask(run);
+      value    = '0;
+      for (int j = run_first(run); j <= int'(RUN_LAST[run]); j++) begin
+        if (position == K_W'(j - run_first(run))) value = PI_MAX[j];
+      end
+      previous = (run == 0) ? 0 : run - 1;
+      in_run   = (run == 0 || info_index >= read_end[previous]) &&
+          (run == RUNS - 1 || info_index < read_end[run]);
+      if (in_run) selected = selected | value;
     end
-    entry = info_index + skip;
-    pi    = PI_MAX[entry] - read_offset;
+    pi = selected - read_offset;
   end
 
 endmodule
