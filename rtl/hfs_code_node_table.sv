@@ -82,8 +82,8 @@ module hfs_code_node_table
   always_comb begin
     for (int stage = 0; stage <= TOP_STAGES; stage++) top_type[stage] = {TOP_NODES{NODE_MIXED}};
     for (int node = 0; node < TOP_NODES; node++) begin
-      top_type[0][node] = build_uniform[stage_base(GROUP_STAGES)+node] ?
-          build_leaf[node*GROUP] : NODE_MIXED;
+      top_type[0][node] = build_uniform[stage_base(GROUP_STAGES)+node] ? build_leaf[node*GROUP] :
+          NODE_MIXED;
     end
     for (int stage = 1; stage <= TOP_STAGES; stage++) begin
       for (int node = 0; node < (TOP_NODES >> stage); node++) begin
@@ -111,7 +111,8 @@ module hfs_code_node_table
     if (top_we) begin
       for (int stage = 1; stage <= TOP_STAGES; stage++) begin
         for (int node = 0; node < (TOP_NODES >> stage); node++) begin
-          build_uniform[stage_base(GROUP_STAGES+stage)+node] <= (top_type[stage][node] != NODE_MIXED);
+          build_uniform[stage_base(GROUP_STAGES+stage)+node] <=
+              (top_type[stage][node] != NODE_MIXED);
         end
       end
     end
@@ -133,13 +134,15 @@ module hfs_code_node_table
 
   node_type_e first_a;
   node_type_e first_b;
+  logic       uniform_a;
+  logic       uniform_b;
 
-  assign first_a = read_leaf[NODE_W'(index_a << stage_a)];
-  assign first_b = read_leaf[NODE_W'(index_b << stage_b)];
+  assign first_a   = read_leaf[NODE_W'(index_a << stage_a)];
+  assign first_b   = read_leaf[NODE_W'(index_b << stage_b)];
+  assign uniform_a = (stage_a == '0) || read_uniform[uniform_slot(stage_a, index_a)];
+  assign uniform_b = (stage_b == '0) || read_uniform[uniform_slot(stage_b, index_b)];
 
-  assign type_a  = (stage_a == '0 || read_uniform[uniform_slot(stage_a, index_a)]) ?
-      first_a : NODE_MIXED;
-  assign type_b  = (stage_b == '0 || read_uniform[uniform_slot(stage_b, index_b)]) ?
-      first_b : NODE_MIXED;
+  assign type_a    = uniform_a ? first_a : NODE_MIXED;
+  assign type_b    = uniform_b ? first_b : NODE_MIXED;
 
 endmodule

@@ -196,7 +196,7 @@ module hfs_code_pi_table
   // short, and the run of the index selects one. An index at or above K is
   // outside the lookup contract.
   always_comb begin
-    logic [K_W-1:0]  position;
+    logic [ K_W-1:0] position;
     logic [PI_W-1:0] value;
     logic [PI_W-1:0] selected;
     logic            in_run;
