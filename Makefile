@@ -308,7 +308,7 @@ FLOW_STEPS  := logs objects reports results
 SYNTH_DIR   := $(abspath $(BUILD)/syn)
 SYNTH_L_MAX := 8
 PNR_DIR     := $(abspath $(BUILD)/pnr)
-PNR_PIECES  := control result front chan core code_nodes code_pi code
+PNR_PIECES  := control result front chan core code
 
 flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(1) HFS_PIECE=$(2) L_MAX=$(SYNTH_L_MAX) \

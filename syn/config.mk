@@ -22,10 +22,6 @@ export L_MAX     ?= 8
 # L_MAX = 2, so its piece is laid out at that size. Its lanes are copies of
 # one another, and the paths that cross lanes (path selection and the
 # partial-sum network) are wider at L_MAX = 8 than in this piece.
-#
-# The code constructor synthesizes to about 50,000 cells and has no size
-# parameter, so its piece fails the size check of make pnr. Its two tables,
-# most of its cells, are also laid out alone as code_nodes and code_pi.
 
 # piece            top module            parameters
 PIECE.top        = hfs_top               L_MAX $(L_MAX)
@@ -34,8 +30,6 @@ PIECE.result     = hfs_result_layout     L_MAX 8
 PIECE.front      = hfs_front_layout      L_MAX 8
 PIECE.chan       = hfs_chan_layout
 PIECE.core       = hfs_core_layout       L_MAX 2
-PIECE.code_nodes = hfs_code_node_table
-PIECE.code_pi    = hfs_code_pi_table
 PIECE.code       = hfs_code_layout
 
 ifeq ($(PIECE.$(HFS_PIECE)),)
