@@ -213,9 +213,11 @@ properties are about.
 
 ``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults. The first 30 were drawn
 once with ``shuf`` over the unit files, half in control logic, and two more were drawn
-in the bank array when it was added, one in control logic and one in the datapath. Each is applied to its own copy of
-the tree and run against the test named in its row. A build error or a time-out is not
-counted as a kill. At most two survivors may be waived, each with its reason in the
+in the bank array when it was added, one in control logic and one in the datapath. Row
+m21 was moved by hand to another control line of the interleaver table, with the same
+operator, when that table was rewritten. Each is applied to its own copy of the tree and
+run against the test named in its row. A build error or a time-out is not counted as a
+kill. At most two survivors may be waived, each with its reason in the
 table.
 
 8 Link level
