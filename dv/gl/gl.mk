@@ -42,7 +42,7 @@ gl-inputs:
 # wires and cells on the way, and the macros stay instances of their model.
 #
 # On the full-size netlist of about 360,000 cells the flattening takes about
-# 3 minutes and 5.6 GB, the Verilator build about 10 minutes and 4.6 GB, and
+# 3 minutes and 5.6 GB, the Verilator build about 11 minutes and 4.6 GB, and
 # job_blind_l2 runs in a few seconds. GL_BUILD_TIMEOUT bounds each build step.
 
 GL_GATE_COPIES := $(addprefix $(GL_BUILD)/cells/,$(notdir $(GL_GATES)))
