@@ -7,7 +7,9 @@ bmc
 cover
 
 [options]
-timeout 600
+# The bounded check takes about 2 minutes alone and over 10 minutes on a
+# machine loaded by a layout run.
+timeout 1200
 bmc: mode bmc
 bmc: depth 26
 cover: mode cover
