@@ -99,6 +99,17 @@ Test                      Purpose
 ``reset_edges``           reset in mid-stream and during an N = 512 decode, then an APB
                           access and a stream beat in the first cycle after reset and a
                           job whose records depend on the first store row
+``clean_sizes``           DCIs encoded in the bench at the payload edges of every level
+                          (K = E at level 1, A = 139 and 140 at level 2, A = 12 at every
+                          level) with correct signs at full scale, wide and small
+                          magnitudes, and some with 4 percent sign errors, at list sizes
+                          1 to ``L_MAX``, each clean one FOUND with its payload and RNTI
+                          (also at ``L_MAX`` = 2)
+``end_restart``           START swept across the cycle in which a PBCH or a PDCCH job ends,
+                          with the next CORESET held behind the job, so a START in the first
+                          idle cycle meets the stream's first beat
+``overflow_race``         W1C of STREAM_ERR swept across the cycle in which the 433rd beat
+                          sets it and across the 434th beat, which must not set it again
 ========================  =================================================================
 
 4 Assertions

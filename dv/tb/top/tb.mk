@@ -18,6 +18,7 @@ top_SRCS  := \
 	dv/tb/top/tb_top_if.sv \
 	dv/tb/top/hfs_tb_pkg.sv \
 	dv/tb/top/hfs_tb_directed_pkg.sv \
+	dv/tb/top/hfs_tb_corner_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -93,6 +94,9 @@ TOP_TESTS := \
 	top/stream_edges.1 \
 	top/reset_edges.1 \
 	top/reset_edges.2 \
+	top/clean_sizes.1 \
+	top/end_restart.1 \
+	top/overflow_race.1 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
@@ -102,4 +106,5 @@ TOP_TESTS := \
 	top_l2/desc_rules.1 \
 	top_l2/pbch_rules.1 \
 	top_l2/access.1 \
-	top_l2/contention.1
+	top_l2/contention.1 \
+	top_l2/clean_sizes.1

@@ -7,6 +7,7 @@ module tb_top;
   import hfs_pkg::*;
   import hfs_tb_pkg::*;
   import hfs_tb_directed_pkg::*;
+  import hfs_tb_corner_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -77,7 +78,7 @@ module tb_top;
   string      job_path = "";
   int         seed = 1;
   tb_env      env;
-  tb_directed tests;
+  tb_corner   tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));
