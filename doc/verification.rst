@@ -110,6 +110,9 @@ Test                      Purpose
                           idle cycle meets the stream's first beat
 ``overflow_race``         W1C of STREAM_ERR swept across the cycle in which the 433rd beat
                           sets it and across the 434th beat, which must not set it again
+``tlast_start``           START placed from three cycles before to two cycles after the
+                          TLAST beat of streams of 1, 9, 31 and 32 CCEs, the first
+                          descriptor being a DCI encoded in the bench on the last CCE
 ========================  =================================================================
 
 4 Assertions

@@ -22,7 +22,6 @@ package hfs_tb_corner_pkg;
 
   // Soft-bit profiles of an encoded candidate
   localparam int PROFILE_FULL = 0;
-  localparam int PROFILE_WIDE = 1;
   localparam int PROFILE_SMALL = 2;
   localparam int PROFILE_FLIPS = 3;
 
@@ -94,6 +93,12 @@ package hfs_tb_corner_pkg;
   class tb_corner extends tb_directed;
     int points[string];
     int latencies[longint];
+
+    // Encoded candidates of the job in flight, and the truth of each descriptor
+    candidate_list_t plan;
+    int expect_found[$];
+    int expect_rnti[$];
+    int owner[$];
     int tlast_errors;
     bit tlast_watch;
 
@@ -104,10 +109,11 @@ package hfs_tb_corner_pkg;
     task automatic run(string name, string job_path);
       env.apply_pins();
       case (name)
-        "clean_sizes", "end_restart", "overflow_race": begin
+        "clean_sizes", "end_restart", "overflow_race", "tlast_start": begin
           watch_tlast();
           if (name == "clean_sizes") test_clean_sizes();
           else if (name == "end_restart") test_end_restart();
+          else if (name == "tlast_start") test_tlast_start();
           else test_overflow_race();
           tlast_watch = 1'b0;
           check(tlast_errors == 0, $sformatf(
@@ -189,7 +195,7 @@ package hfs_tb_corner_pkg;
     // Candidate CCEs and payload sizes of job n. Jobs 0 and 1 hold the fixed
     // corners, later jobs draw from the edges and the whole range.
     function candidate_list_t plan_candidates(int n);
-      candidate_list_t plan;
+      candidate_list_t layout_plan;
       int layouts[3][$] = '{
           '{1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 4, 4, 8},
           '{16, 8, 4, 2, 1, 1},
@@ -220,81 +226,34 @@ package hfs_tb_corner_pkg;
           item.payload = edges[slot][env.rng.range(0, edges[slot].size()-1)];
         else item.payload = env.rng.range(A_MIN, top);
         item.profile = n < 2 ? i % 3 : env.rng.range(0, 3);
-        plan.push_back(item);
+        layout_plan.push_back(item);
         first += level;
       end
-      return plan;
+      return layout_plan;
     endfunction
 
     task automatic clean_job(int n);
       tb_job job = new($sformatf("clean sizes %0d", n));
-      candidate_list_t plan;
-      int expect_found[$];
-      int expect_rnti[$];
-      int owner[$];
       int list_sizes[4] = '{env.l_max, 1, small_list(3), small_list(2)};
 
       job.list_size = n < 4 ? list_sizes[n] : env.rng.range(1, env.l_max);
       job.budget    = QUEUE_DEPTH;
+      random_rnti_table(job);
 
-      // RNTI table, values distinct, one to eight entries enabled per list
-      for (int list = 0; list < RNTI_LISTS; list++) begin
-        int enabled = env.rng.range(1, RNTI_PER_LIST);
-        for (int k = 0; k < RNTI_PER_LIST; k++) begin
-          int entry = RNTI_PER_LIST * list + k;
-          job.rnti[entry] = ((entry << 11) ^ int'(env.rng.next() & 'h7FF))
-              | (k < enabled ? 'h10000 : 0);
-        end
-      end
-
-      // CORESET: the candidates over noise-free code bits
+      // CORESET: the candidates over noise
       plan = plan_candidates(n);
+      expect_found.delete();
+      expect_rnti.delete();
+      owner.delete();
       for (int i = 0; i < CORESET_LLRS; i++) job.llr.push_back(env.rng.range(-32, 31));
       foreach (plan[c]) begin
-        int_list_t code_bits;
-        int        list = env.rng.range(0, RNTI_LISTS - 1);
-        int        entry = RNTI_PER_LIST * list;
-        for (int k = 1; k < RNTI_PER_LIST; k++) begin
-          if (((job.rnti[entry+1] >> 16) & 1) == 0 || env.rng.chance(50)) break;
-          entry++;
-        end
-        plan[c].rnti = job.rnti[entry] & 'hFFFF;
-        for (int i = 0; i < plan[c].payload; i++) plan[c].bits.push_back(env.rng.range(0, 1));
-        code_bits = encode_dci(plan[c].payload, plan[c].level, plan[c].rnti, plan[c].bits);
-        check(code_bits.size() == LLRS_PER_CCE * plan[c].level, $sformatf(
-              "%s: candidate %0d (level %0d, A %0d) encoded",
-              job.name,
-              c,
-              plan[c].level,
-              plan[c].payload
-              ), 1'b1);
-        foreach (code_bits[k]) begin
-          int magnitude;
-          int value;
-          case (plan[c].profile)
-            PROFILE_FULL:  magnitude = 31;
-            PROFILE_WIDE:  magnitude = env.rng.range(1, 31);
-            PROFILE_SMALL: magnitude = env.rng.range(1, 3);
-            default:       magnitude = env.rng.range(1, 31);
-          endcase
-          value = code_bits[k] != 0 ? -magnitude : magnitude;
-          if (plan[c].profile == PROFILE_FULL && code_bits[k] != 0 && env.rng.chance(50))
-            value = -32;
-          if (plan[c].profile == PROFILE_FLIPS && env.rng.chance(4)) value = -value;
-          job.llr[LLRS_PER_CCE*plan[c].first+k] = value;
-        end
+        int list = place_candidate(job, plan[c]);
 
         // The candidate's own list, and now and then a second list as a member
-        job.desc.push_back(desc_word(plan[c].first, plan[c].level, plan[c].payload, list));
-        expect_found.push_back(plan[c].profile == PROFILE_FLIPS ? -1 : 1);
-        expect_rnti.push_back(plan[c].rnti);
-        owner.push_back(c);
+        push_expected(job, c, list, plan[c].profile == PROFILE_FLIPS ? -1 : 1);
         if (job.desc.size() < QUEUE_DEPTH && env.rng.chance(30)) begin
           int other = (list + env.rng.range(1, RNTI_LISTS - 1)) % RNTI_LISTS;
-          job.desc.push_back(desc_word(plan[c].first, plan[c].level, plan[c].payload, other));
-          expect_found.push_back(plan[c].profile == PROFILE_FLIPS ? -1 : 0);
-          expect_rnti.push_back(plan[c].rnti);
-          owner.push_back(c);
+          push_expected(job, c, other, plan[c].profile == PROFILE_FLIPS ? -1 : 0);
         end
       end
 
@@ -308,15 +267,72 @@ package hfs_tb_corner_pkg;
       env.sink.ready_percent = n % 2 == 0 ? 100 : 60;
       env.source.gap_percent = 10;
       env.run_job(job, order_e'(n % 3));
-      clean_truth(job, plan, expect_found, expect_rnti, owner);
+      clean_truth(job);
       job.release_model();
     endtask
+
+    // Distinct RNTI values, one to eight entries enabled in each list
+    function void random_rnti_table(tb_job job);
+      for (int list = 0; list < RNTI_LISTS; list++) begin
+        int enabled = env.rng.range(1, RNTI_PER_LIST);
+        for (int k = 0; k < RNTI_PER_LIST; k++) begin
+          int entry = RNTI_PER_LIST * list + k;
+          job.rnti[entry] = ((entry << 11) ^ int'(env.rng.next() & 'h7FF))
+              | (k < enabled ? 'h10000 : 0);
+        end
+      end
+    endfunction
+
+    // A random DCI under an enabled entry of a random list, written over the
+    // candidate's soft bits. Returns the list.
+    function int place_candidate(tb_job job, tb_candidate item);
+      int_list_t code_bits;
+      int        list = env.rng.range(0, RNTI_LISTS - 1);
+      int        entry = RNTI_PER_LIST * list;
+      for (int k = 1; k < RNTI_PER_LIST; k++) begin
+        if (((job.rnti[entry+1] >> 16) & 1) == 0 || env.rng.chance(50)) break;
+        entry++;
+      end
+      item.rnti = job.rnti[entry] & 'hFFFF;
+      item.bits.delete();
+      for (int i = 0; i < item.payload; i++) item.bits.push_back(env.rng.range(0, 1));
+      code_bits = encode_dci(item.payload, item.level, item.rnti, item.bits);
+      check(code_bits.size() == LLRS_PER_CCE * item.level, $sformatf(
+            "%s: candidate at CCE %0d (level %0d, A %0d) encoded",
+            job.name,
+            item.first,
+            item.level,
+            item.payload
+            ), 1'b1);
+      foreach (code_bits[k]) begin
+        int magnitude;
+        int value;
+        case (item.profile)
+          PROFILE_FULL:  magnitude = 31;
+          PROFILE_SMALL: magnitude = env.rng.range(1, 3);
+          default:       magnitude = env.rng.range(1, 31);
+        endcase
+        value = code_bits[k] != 0 ? -magnitude : magnitude;
+        if (item.profile == PROFILE_FULL && code_bits[k] != 0 && env.rng.chance(50)) value = -32;
+        if (item.profile == PROFILE_FLIPS && env.rng.chance(4)) value = -value;
+        job.llr[LLRS_PER_CCE*item.first+k] = value;
+      end
+      return list;
+    endfunction
+
+    // Descriptor of candidate c through a list. Truth 1 is FOUND, 0 not
+    // FOUND, -1 the model alone.
+    function void push_expected(tb_job job, int c, int list, int truth);
+      job.desc.push_back(desc_word(plan[c].first, plan[c].level, plan[c].payload, list));
+      expect_found.push_back(truth);
+      expect_rnti.push_back(plan[c].rnti);
+      owner.push_back(c);
+    endfunction
 
     // A clean candidate is FOUND with its payload and RNTI in its own list and
     // not FOUND in a list that lacks its RNTI. Candidates with sign errors
     // are held to the model alone.
-    function void clean_truth(tb_job job, candidate_list_t plan, int expect_found[$],
-                              int expect_rnti[$], int owner[$]);
+    function void clean_truth(tb_job job);
       int j = env.sink_mark;
       int bad = 0;
       int checked = 0;
@@ -552,6 +568,102 @@ package hfs_tb_corner_pkg;
       env.wait_done(next);
       env.check_job(next, next_beats);
       next.release_model();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // tlast_start
+    // ------------------------------------------------------------------------
+
+    // START placed from three cycles before to two cycles after the TLAST
+    // beat of a stream whose last candidate ends in that beat and comes first
+    // in the queue, so its rate recovery reads the last store row right after
+    // the take. Streams of 1, 9, 31 and 32 CCEs end in the middle of a beat,
+    // in the middle of a store row and on a row boundary.
+    task automatic test_tlast_start();
+      int counts[4] = '{1, 9, 31, 32};
+      env.apb.idle_percent   = 0;
+      env.source.gap_percent = 0;
+      env.sink.ready_percent = 100;
+      foreach (counts[n])
+        for (int offset = -3; offset <= 2; offset++) tlast_start_job(counts[n], offset);
+      expect_hit("START two cycles before the TLAST cycle");
+      expect_hit("START in the TLAST cycle");
+      expect_hit("START in the cycle after TLAST");
+      expect_hit("last CCE FOUND behind a START in the TLAST cycle");
+    endtask
+
+    task automatic tlast_start_job(int cce_count, int offset);
+      tb_job job = new($sformatf("%0d CCEs, START at TLAST %0d", cce_count, offset));
+      int levels[3] = '{1, 2, 4};
+      int last = cce_count;
+      int beats;
+      bit aborted;
+      longint unsigned tlast_at;
+
+      job.list_size = env.rng.range(1, env.l_max);
+      job.budget    = QUEUE_DEPTH;
+      random_rnti_table(job);
+      for (int i = 0; i < LLRS_PER_CCE * cce_count; i++) job.llr.push_back(env.rng.range(-32, 31));
+
+      // Level 1 on the last CCE, then levels 2 and 4 below it, where they fit
+      plan.delete();
+      expect_found.delete();
+      expect_rnti.delete();
+      owner.delete();
+      foreach (levels[k]) begin
+        tb_candidate item = new();
+        int          top = LLRS_PER_CCE * levels[k] - CRC_W;
+        if (last < levels[k]) break;
+        item.level   = levels[k];
+        item.first   = last - levels[k];
+        item.payload = env.rng.range(A_MIN, top < A_MAX ? top : A_MAX);
+        item.profile = env.rng.chance(50) ? PROFILE_FULL : PROFILE_SMALL;
+        plan.push_back(item);
+        push_expected(job, plan.size() - 1, place_candidate(job, item), 1);
+        last = item.first;
+      end
+
+      // A level-2 candidate past the loaded count
+      push_expected(job, 0, 0, -1);
+      job.desc[job.desc.size()-1] = desc_word(cce_count - 1, 2, plan[0].payload, 0);
+
+      job.build_model();
+      beats = hfs_model_run(job.handle, env.l_max);
+      env.configure(job);
+      env.sink_mark = env.sink.data.size();
+      env.source.pause_before = job.beats() - 1;
+      env.source.resume_at    = '1;
+      fork
+        env.source.send(job.llr, aborted);
+      join_none
+      while (!env.source.paused) @(posedge env.vif.clk);
+      tlast_at = env.vif.cycle + 4;
+      env.source.resume_at = tlast_at;
+      while (env.vif.cycle + 1 < tlast_at + longint'(offset)) @(posedge env.vif.clk);
+      env.start(job, 1'b0);
+      while (env.source.active) @(posedge env.vif.clk);
+      env.source.pause_before = -1;
+      check(
+          !aborted && env.source.last_edge == tlast_at + 1
+            && env.start_edge == tlast_at + 1 + longint'(offset),
+          $sformatf(
+          "%s: START and TLAST taken as placed (TLAST edge %0d, START edge %0d)",
+          job.name,
+          env.source.last_edge,
+          env.start_edge
+          ));
+      if (offset == -2) hit("START two cycles before the TLAST cycle");
+      if (offset == 0) hit("START in the TLAST cycle");
+      if (offset == 1) hit("START in the cycle after TLAST");
+
+      env.take_edge = env.source.last_edge > env.start_edge ? env.source.last_edge : env.start_edge;
+      env.wait_done(job);
+      env.check_job(job, beats);
+      clean_truth(job);
+      if (offset == 0 && env.sink.data.size() > env.sink_mark
+          && env.sink.data[env.sink_mark][7:6] == 2'd0)
+        hit("last CCE FOUND behind a START in the TLAST cycle");
+      job.release_model();
     endtask
 
     // ------------------------------------------------------------------------
