@@ -113,6 +113,10 @@ Test                      Purpose
 ``tlast_start``           START placed from three cycles before to two cycles after the
                           TLAST beat of streams of 1, 9, 31 and 32 CCEs, the first
                           descriptor being a DCI encoded in the bench on the last CCE
+``reset_end``             reset swept across the end of a job, from before its record
+                          leaves to after JOB_DONE, with the beats out before it checked as
+                          a prefix of the model's record, then a first-cycle APB write and
+                          stream beat and a job over the new stream
 ========================  =================================================================
 
 4 Assertions

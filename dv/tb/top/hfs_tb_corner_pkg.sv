@@ -109,11 +109,12 @@ package hfs_tb_corner_pkg;
     task automatic run(string name, string job_path);
       env.apply_pins();
       case (name)
-        "clean_sizes", "end_restart", "overflow_race", "tlast_start": begin
+        "clean_sizes", "end_restart", "overflow_race", "tlast_start", "reset_end": begin
           watch_tlast();
           if (name == "clean_sizes") test_clean_sizes();
           else if (name == "end_restart") test_end_restart();
           else if (name == "tlast_start") test_tlast_start();
+          else if (name == "reset_end") test_reset_end();
           else test_overflow_race();
           tlast_watch = 1'b0;
           check(tlast_errors == 0, $sformatf(
@@ -664,6 +665,151 @@ package hfs_tb_corner_pkg;
           && env.sink.data[env.sink_mark][7:6] == 2'd0)
         hit("last CCE FOUND behind a START in the TLAST cycle");
       job.release_model();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // reset_end
+    // ------------------------------------------------------------------------
+
+    // Reset swept across the end of a job, from before its record leaves to
+    // after JOB_DONE. The beats seen before the reset must be a prefix of the
+    // model's record and none may follow it. An APB write and the first beat
+    // of a new stream complete in the first cycle after the reset, and a
+    // job over that stream follows.
+    task automatic test_reset_end();
+      tb_job base = library_job("blind_l1");
+      if (base == null) return;
+      base.release_model();
+      env.apb.idle_percent   = 0;
+      env.source.gap_percent = 0;
+      for (int offset = -3; offset <= 9; offset++) reset_at_end(base, offset);
+      expect_hit("reset with the record partly out");
+      expect_hit("reset after the last beat, before JOB_DONE was seen");
+      expect_hit("reset after JOB_DONE");
+    endtask
+
+    task automatic reset_at_end(tb_job base, int offset);
+      string what = $sformatf("reset at the job end, offset %0d", offset);
+      tb_job first = compose(
+          {what, ", cut job"}, base, '{base.desc[0]}, env.rng.range(1, env.l_max), 48
+      );
+      tb_job next = compose(
+          {what, ", next job"}, base, '{base.desc[1], base.desc[2], base.desc[0]}, 1, 48
+      );
+      int cycles = env.rng.range(2, 4);
+      int beats;
+      int mark;
+      int bad = 0;
+      bit aborted;
+      bit err;
+      bit done;
+      logic [31:0] rdata;
+      logic [31:0] value;
+      longint unsigned release_at;
+      longint unsigned reset_edge;
+      longint unsigned access_edge;
+      longint unsigned release_edge;
+      longint unsigned irq_at = 0;
+
+      next.llr = rotate(base.llr, CORESET_LLRS / 2);
+      first.build_model();
+      beats = hfs_model_run(first.handle, env.l_max);
+      env.configure(first);
+      env.load_stream(first);
+      env.sink.hold_until = '1;
+      env.sink_mark = env.sink.data.size();
+      env.start(first, 1'b0);
+      while (!env.vif.m_axis_tvalid) @(posedge env.vif.clk);
+      release_at = env.vif.cycle + 4;
+      env.sink.hold_until = release_at;
+
+      // Reset from cycle release_at + offset, with the new stream's first
+      // beat and an RNTI write set up in its last cycle
+      while (env.vif.cycle + 1 < release_at + longint'(offset)) begin
+        @(posedge env.vif.clk);
+        if (env.vif.irq && irq_at == 0) irq_at = env.vif.cycle;
+      end
+      reset_edge = env.vif.cycle;
+      fork
+        env.reset(cycles);
+        begin
+          @(posedge env.vif.clk);
+          if (env.vif.irq && irq_at == 0) irq_at = env.vif.cycle;
+          mark = env.sink.data.size();
+          fork
+            begin
+              env.source.hold_through_reset = 1'b1;
+              env.source.send(next.llr, aborted);
+              env.source.hold_through_reset = 1'b0;
+            end
+          join_none
+          while (env.vif.cycle < reset_edge + longint'(cycles) - 1) @(posedge env.vif.clk);
+          env.apb.transfer(1'b1, rnti_addr(5), 32'h0001_0042, 4'b1111, rdata, err, done, 1'b1);
+          access_edge = env.vif.cycle;
+        end
+      join
+      env.sink.hold_until = 0;
+      release_edge = reset_edge + longint'(cycles);
+
+      // What left before the reset
+      for (int j = env.sink_mark; j < mark; j++)
+        if (j - env.sink_mark >= beats || env.sink.data[j] != hfs_model_beat(
+                first.handle, j - env.sink_mark
+            ))
+          bad++;
+      check(bad == 0, $sformatf(
+            "%s: %0d of %0d record beats out before the reset, all as the model",
+            what,
+            mark - env.sink_mark,
+            beats
+            ));
+      if (mark - env.sink_mark < beats) hit("reset with the record partly out");
+      else if (irq_at == 0) hit("reset after the last beat, before JOB_DONE was seen");
+      else hit("reset after JOB_DONE");
+      first.release_model();
+
+      // First cycle after the reset
+      while (env.source.taken == 0) @(posedge env.vif.clk);
+      check(done && !err && access_edge == release_edge + 1, $sformatf(
+            "%s: RNTI write completes in the first cycle after reset (edge %0d, release %0d)",
+            what,
+            access_edge,
+            release_edge
+            ));
+      check(env.source.first_edge == release_edge + 1, $sformatf(
+            "%s: input beat taken in the first cycle after reset (edge %0d, release %0d)",
+            what,
+            env.source.first_edge,
+            release_edge
+            ));
+      env.wait_cycles(12);
+      check(env.sink.data.size() == mark && !env.vif.m_axis_tvalid, $sformatf(
+            "%s: no record beat after the reset (%0d)", what, env.sink.data.size() - mark));
+
+      // Registers at reset values but for the write and the new stream
+      while (env.source.active) @(posedge env.vif.clk);
+      check(!aborted && env.source.taken == next.beats(), {what, ": new stream taken whole"}, 1'b1);
+      begin
+        int errors = checks_failed;
+        env.status(value);
+        check(value == ((32'(next.cce_count()) << 8) | 32'(1 << STATUS_LOADED)), $sformatf(
+              "STATUS after the reset holds only the new stream (%08h)", value), 1'b1);
+        env.apb.read(REG_JOB_CFG, JOB_CFG_RESET, '1, 1'b0, "", 1'b1);
+        env.apb.read(REG_IRQ_STATUS, 0, '1, 1'b0, "", 1'b1);
+        env.apb.read(REG_IRQ_ENABLE, 0, '1, 1'b0, "", 1'b1);
+        for (int which = 0; which < 5; which++)
+        env.apb.read(counter_addr(which), 0, '1, 1'b0, "", 1'b1);
+        for (int e = 0; e < RNTI_ENTRIES; e++)
+        env.apb.read(rnti_addr(e), e == 5 ? 32'h0001_0042 : 0, '1, 1'b0, "", 1'b1);
+        env.apb.read(desc_addr(0), 0, '1, 1'b0, "", 1'b1);
+        check(checks_failed == errors, {what, ": registers at reset values but for the write"});
+      end
+
+      // A job over the new stream
+      start_loaded(next, beats);
+      env.wait_done(next);
+      env.check_job(next, beats);
+      next.release_model();
     endtask
 
     // ------------------------------------------------------------------------

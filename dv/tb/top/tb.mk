@@ -98,6 +98,7 @@ TOP_TESTS := \
 	top/end_restart.1 \
 	top/overflow_race.1 \
 	top/tlast_start.1 \
+	top/reset_end.1 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
