@@ -230,6 +230,9 @@ package hfs_tb_corner_pkg;
         layout_plan.push_back(item);
         first += level;
       end
+
+      // At least one clean candidate, so the truth check has something to hold
+      if (layout_plan[0].profile == PROFILE_FLIPS) layout_plan[0].profile = PROFILE_FULL;
       return layout_plan;
     endfunction
 
