@@ -96,6 +96,19 @@ is known to fail.
        would also claim a cycle in which the last row of an operation is held back for
        request room, and the store read would then wait one cycle with no harm. No
        test has shown such a cycle.
+   * - Rate recovery below N = 128
+     - The sub-block deinterleaver of the rate recovery moves whole groups of four
+       LLRs, which stay inside one sub-block only for N of 128 and above. At N = 32 and
+       64 it would place soft bits wrongly, and two groups could write the same row
+       quarter of the channel buffer. No hypothesis reaches it with such N, because
+       every candidate has E = 108 AL and A of at least 12 (front-checker assertion
+       ``a_hyp_span``), which gives N of at least 128. The code constructor and the
+       decode core are tested down to N = 32 in their unit benches, the channel buffer
+       only from N = 128.
+   * - Interleaver lookup past K
+     - The code constructor's interleaver lookup is exact only for an information
+       index below K. The decode core reads it only at information leaves, so every
+       lookup in the tests is in range, but no assertion checks the index.
    * - Rate-recovery margin in the rate bench
      - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture
