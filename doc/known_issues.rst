@@ -107,8 +107,9 @@ is known to fail.
        only from N = 128.
    * - Interleaver lookup past K
      - The code constructor's interleaver lookup is exact only for an information
-       index below K. The decode core reads it only at information leaves, so every
-       lookup in the tests is in range, but no assertion checks the index.
+       index below K. The decode core looks one index ahead, so after the last
+       information leaf it reads index K and never uses the value. No assertion checks
+       that a value in use came from an index below K.
    * - Rate-recovery margin in the rate bench
      - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture
