@@ -7,9 +7,7 @@ bmc
 cover
 
 [options]
-# The bounded check takes about 2 minutes alone and over 10 minutes on a
-# machine loaded by a layout run.
-timeout 1200
+timeout 600
 bmc: mode bmc
 bmc: depth 26
 cover: mode cover
