@@ -19,15 +19,22 @@ is known to fail.
    * - Item
      - Reason
    * - Layout not complete
-     - ``make pnr`` lays the block out in pieces of at most about 40,000 cells. The
-       control piece and the code constructor's node-type table are routed with no
-       DRC violation and positive setup and hold slack at both corners (README section
-       6). The interleaver table ran out of time, the result piece is synthesized but
-       not laid out, and the whole code constructor (50,002 cells) is past the size
-       limit, because it has no size parameter and only its two tables have flat ports.
-       The CCE buffer, rate recovery, channel buffer (about 30,000 cells alone at
-       ``L_MAX`` = 2), bank array and decode core (about 29,000 cells at ``L_MAX`` = 2)
-       are not pieces yet. ``make pnr`` therefore fails, and release 1.0 is not made.
+     - ``make pnr`` lays the block out in six pieces of at most 40,000 cells (README
+       section 6). The control, result, decode-core and code-constructor pieces are
+       routed with no DRC violation and positive setup and hold slack at both corners.
+       The front piece (CCE buffer, rate recovery and bank array with its 48 macros)
+       stops in clock-tree synthesis. After the clock tree is built every macro input
+       pin (2,824 endpoints) has a hold violation, the worst at -341 ps, and the hold
+       repair stops at its limit of 4,074 buffers with -220 ps left. These paths start
+       at the piece's ports, whose minimum delay of 40 ps is counted from the ideal
+       clock, and end at macro clock pins reached by a tree with an average sink wire
+       of 206 µm. In the block the same inputs come from flops of the decode core on
+       the same clock tree, so the cut, not the RTL, is the likely cause. This was the
+       piece's first layout run. The next one must either count the neighbour's clock
+       latency in the port budgets or lay the bank array out with the flops that drive
+       it. The channel-buffer piece passes its size check (28,880 cells), but its first
+       layout run was stopped in placement and has no result. ``make pnr`` therefore
+       fails, and release 1.0 is not made.
    * - Gate-level checks, one test
      - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
        two-state gates and plain flop models, so X is not propagated there. The X
