@@ -59,7 +59,8 @@ is known to fail.
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
        They were not proved equivalent with eqy. The reasons are in the table. The
        table holds 32 rows, because the rows of the first draw all kept their lines
-       when the CORESET store moved and the bank array added two.
+       when the CORESET store moved and the bank array added two. Row m21 was moved by
+       hand to another control line when the interleaver table was rewritten.
    * - Coverage holes
      - Four line points are not reached: three wait arms of the sequencer that the
        present issue timing never takes, and one ``else`` of the scheduler's PBCH
