@@ -32,9 +32,11 @@ is known to fail.
        the same clock tree, so the cut, not the RTL, is the likely cause. This was the
        piece's first layout run. The next one must either count the neighbour's clock
        latency in the port budgets or lay the bank array out with the flops that drive
-       it. The channel-buffer piece passes its size check (28,880 cells), but its first
-       layout run was stopped in placement and has no result. ``make pnr`` therefore
-       fails, and release 1.0 is not made.
+       it. The channel-buffer piece (28,880 cells) was placed and globally routed with
+       no setup or hold violation (WC setup slack +1,144.6 ps on global-route
+       parasitics), but its detailed routing had not finished when the run was stopped,
+       so it has no router DRC count or final slack. ``make pnr`` therefore fails, and
+       release 1.0 is not made.
    * - Gate-level checks, one test
      - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
        two-state gates and plain flop models, so X is not propagated there. The X
