@@ -317,7 +317,7 @@ flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 flow_report = HFS_STAGE=$(3) $(call flow_make,$(1),$(2)) run \
 	RUN_SCRIPT=$(FLOW_REPORT) RUN_LOG_NAME_STEM=hfs_$(3)
 
-.PHONY: synth pnr flow-home $(addprefix pnr/,$(PNR_PIECES))
+.PHONY: synth pnr flow-home $(addprefix pnr/,$(PNR_PIECES)) $(addprefix pnr-report/,$(PNR_PIECES))
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -350,6 +350,11 @@ $(addprefix pnr/,$(PNR_PIECES)): pnr/%: flow-home
 	$(call flow_make,$(PNR_DIR)/$*,$*) finish
 	$(call flow_report,$(PNR_DIR)/$*,$*,pnr)
 	echo pass > $(PNR_DIR)/$*/verdict
+
+# Times a piece that is already laid out against the present SDC, with no new
+# layout.
+$(addprefix pnr-report/,$(PNR_PIECES)): pnr-report/%: flow-home
+	$(call flow_report,$(PNR_DIR)/$*,$*,pnr)
 
 include dv/gl/gl.mk
 

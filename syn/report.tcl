@@ -343,7 +343,18 @@ proc count_drc_violations { } {
 proc report_pnr { } {
   global build min_slack_ps path_count
 
-  load_design 6_final.odb 6_final.sdc
+  # The routed piece is timed against the SDC of the tree, not the copy that
+  # the flow carried through its steps, so a changed port budget is judged
+  # on a stored layout too.
+  source_env_var_if_exists PLATFORM_TCL
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
+  read_db $::env(RESULTS_DIR)/6_final.odb
+  read_sdc $::env(SDC_FILE)
+  if { [file exists $::env(PLATFORM_DIR)/derate.tcl] } {
+    source $::env(PLATFORM_DIR)/derate.tcl
+  }
+  source $::env(PLATFORM_DIR)/setRC.tcl
+
   set spef $::env(RESULTS_DIR)/6_final.spef
   if { ![file exists $spef] } {
     give_up "extracted parasitics $spef are missing"
