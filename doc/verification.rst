@@ -26,32 +26,35 @@ fixed seeds, random initial state (``--x-assign unique --x-initial unique`` and
 
 The benches and checks are listed below. All run in ``make test`` unless marked.
 
-=====================  ====================================================================
-Bench or check         Scope
-=====================  ====================================================================
-model checks           model against py3gpp: clean DCIs at every level, both sides of the
-                       puncturing and shortening switch, repetition beyond 3N, nrBCH MIBs,
-                       double precision at L = 1 against ``nrPolarDecode``, noise-only
-                       false alarms, and an independent reading of the search rules
-stimulus check         committed jobs equal their generator, and every truth line is
-                       decoded again with py3gpp
-code-tables check      generated tables and constructor output against py3gpp
-``mem``                memory wrapper, macro and flop variants
-``code``               code constructor against the model, every N from 32 to 512, all
-                       rate-matching modes, PBCH, reset in mid-build
-``rate``               CCE buffer, bank array store, rate recovery and channel buffer
-                       against the model, every level, full-scale LLRs, overflowing
-                       streams, reset, with random core reads that deny store grants
-``core_path``          path unit against its own reference of sections 11.12 and 11.13
-``core``               decode core beside the bank array against the model at L = 1 to
-                       8, N = 32 to 512, node shortcuts, ties, flagged paths, clean
-                       codewords, cycle bound, with random store reads under the core
-``top``, ``top_l2``    the block at ``L_MAX`` = 8 and 2 against the model (section 3)
-``make coverage``      line and branch coverage and the cover points (section 5)
-``make formal``        SymbiYosys proofs (section 6)
-``make mutants``       30 planted faults (section 7)
-``make link``          link-level comparison, outside CI (section 8)
-=====================  ====================================================================
+=======================  ==================================================================
+Bench or check           Scope
+=======================  ==================================================================
+``script/model``         model against py3gpp: clean DCIs at every level, both sides of
+                         the puncturing and shortening switch, repetition beyond 3N,
+                         nrBCH MIBs, double precision at L = 1 against
+                         ``nrPolarDecode``, noise-only false alarms, and an independent
+                         reading of the search rules
+``script/stimulus``      committed jobs equal their generator, and every truth line is
+                         decoded again with py3gpp
+``script/code-tables``   generated tables and constructor output against py3gpp
+``mem``, ``mem_full``    memory wrapper, macro and flop variants compared, also at 92 by
+                         32 bits (``mem_full``)
+``code``                 code constructor against the model, every N from 32 to 512, all
+                         rate-matching modes, PBCH, reset in mid-build
+``rate``                 CCE buffer, bank array store, rate recovery and channel buffer
+                         against the model, every level, full-scale LLRs, overflowing
+                         streams, reset, with random core reads that deny store grants
+``core_path``,           path unit against its own reference of specification sections
+``core_path_l2``         11.12 and 11.13, at ``L_MAX`` = 8 and 2
+``core``                 decode core beside the bank array against the model at L = 1 to
+                         8, N = 32 to 512, node shortcuts, ties, flagged paths, clean
+                         codewords, cycle bound, with random store reads under the core
+``top``, ``top_l2``      the block at ``L_MAX`` = 8 and 2 against the model (section 3)
+``make coverage``        line and branch coverage and the cover points (section 5)
+``make formal``          SymbiYosys proofs (section 6)
+``make mutants``         32 planted faults (section 7)
+``make link``            link-level comparison, outside CI (section 8)
+=======================  ==================================================================
 
 3 Top-level tests
 =================
@@ -66,14 +69,16 @@ Test                      Purpose
 ========================  =================================================================
 ``job_blind_l1`` to       blind search at L = 1, 2, 3, 4 and 8 over CORESETs with DCIs at
 ``job_blind_lN``          every level, noise-only candidates and wrong-RNTI DCIs
-``job_pbch_l1``, ``_l8``  PBCH from ``nrBCH`` at L = 1 and 8
+``job_pbch_l1``,          PBCH from ``nrBCH`` at L = 1 and 8
+``job_pbch_l8``
 ``job_corner_*``          ties at the prune, CRC-flagged paths, full-scale LLRs, level 16,
                           the puncturing and shortening switch at L = 8, one RNTI matching
                           twice, overlapping candidates, noise at L = 8
 ``timing``                worst-case set of 48 hypotheses, every N = 512, L = 8, A = 140
                           record spacing, and each descriptor as a job of its own
 ``job_timing_worst``      the same set as a job file
-``regs``, ``access``      reset values, every access rule of sections 3, 4 and 6.4
+``regs``, ``access``      reset values, every access rule of specification sections 3, 4
+                          and 6.4
 ``empty_job``             empty-queue job, then a normal job
 ``desc_rules``            duplicates, invalid descriptors sharing keys, budgets 0, 1, H,
                           48 descriptors and a refused 49th push
@@ -91,8 +96,7 @@ Test                      Purpose
 ``contention``            level-8 and level-16 candidates, some repeating past N and some
                           starting inside a store row, decoded right behind N = 512
                           hypotheses, so their rate recovery meets the core's macro reads,
-                          with the output always ready and under backpressure (also at
-                          ``L_MAX`` = 2)
+                          with the output always ready and under backpressure
 ``stream_edges``          streams of 1, 27, 81, 189, 405, 431, 432 and 433 beats and a
                           stream after DISCARD, each followed by a job over its last whole
                           CCEs
@@ -104,7 +108,6 @@ Test                      Purpose
                           level) with correct signs at full scale, wide and small
                           magnitudes, and some with 4 percent sign errors, at list sizes
                           1 to ``L_MAX``, each clean one FOUND with its payload and RNTI
-                          (also at ``L_MAX`` = 2)
 ``end_restart``           START swept across the cycle in which a PBCH or a PDCCH job ends,
                           with the next CORESET held behind the job, so a START in the first
                           idle cycle meets the stream's first beat
@@ -119,20 +122,28 @@ Test                      Purpose
                           stream beat and a job over the new stream
 ========================  =================================================================
 
+The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
+``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``clean_sizes``,
+``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the
+START of ``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
+
 4 Assertions
 ============
 
 Bound checker modules in ``rtl/checkers`` hold the concurrent assertions and are bound
-in every bench that holds their unit. The invariants of the specification are asserted
-as follows.
+in every bench that holds their unit. Three of the four invariants of the specification
+are asserted as follows.
 
 - Live paths after the q-th selection are exactly min(2^q, L) (path checker).
 - Every LLR and partial-sum row is written with a reference count of one, derived from
   the pointer tables (core checker).
-- A FOUND record comes from a path whose mask holds an enabled entry of its list
-  (result builder checker).
 - Each descriptor yields exactly one record, and the job ends only when all are out
   (scheduler checker).
+
+The fourth, that a FOUND record comes from a path whose mask holds an enabled entry of
+the descriptor's list, has no assertion. It is checked at the ports only, where every
+top-level test compares each record with the model and with the truth lines of the
+stimulus.
 
 The handshakes (APB, both streams, hypotheses, code tables, channel buffer ownership,
 decisions, outcomes, record commands) and the FIFOs carry their own assertions.
@@ -160,13 +171,13 @@ checkers).
 
 ``make test`` builds every Verilator bench once with line and user coverage and runs
 each test there, and ``make coverage`` merges the data of those same runs and counts the
-line points of ``rtl/*.sv``.
-Verilator's line points include every arm of ``if``, ``case`` and ``?:``, so the figure
-covers lines and branches together. Each exclusion is listed with its reason in
+line points of ``rtl/*.sv`` other than the generated table package. Verilator's line
+points include every arm of ``if``, ``case`` and ``?:``, so the figure covers lines and
+branches together. Each exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The target fails below 90 percent or when a cover point
 is missed.
 
-The cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
+The 42 cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
 and PBCH decoded, list sizes 1, 2, 3, 4 and 8, puncturing, shortening, repetition and
 repetition beyond 3N, each record status, a shared hypothesis, the budget reached, the
 output held (also inside a record), a refused push and refused STARTs, stream overflow,
@@ -181,41 +192,50 @@ a store row and a read of the last store row.
 ``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` that hold immediate
 assertions. Every property also exists as concurrent SVA in a bound checker, in the
 unit's own checker or in ``rtl/checkers/hfs_formal_mirror_checker.sv``, and runs in the
-top-level benches. An undecided proof, an error or a time-out fails the target. The
-tasks are listed below.
+top-level benches. An undecided proof, an error or a time-out fails the target, except
+for ``hfs_progress/prove``, which is listed as a known failure and reported without
+failing it. The tasks are listed below.
 
-=========================  ===================================================================
-Unit                       Properties and method
-=========================  ===================================================================
-``hfs_result_fifo``        order kept, nothing lost or duplicated (tracked beat), level and
-                           flags exact, output held under backpressure, nothing taken in
-                           reset; k-induction, k = 20
-``hfs_desc_queue``         count follows pushes and clears, entries hold what was pushed, a
-                           full queue is unchanged by a push; k-induction, k = 4
-``hfs_chan_buffer``        ownership set by ``fill_done`` and cleared by ``release_buf``, reads
-                           return the data written before ``fill_done``; k-induction, k = 4
-``hfs_cce_buffer``         ``s_axis_tready`` rule, LOADED, RECEIVING and CCE_COUNT against a
-                           reference, one STREAM_ERR at beat 433, store row writes with
-                           their zero padding, the grant rule and the read data after a
-                           grant, against a store model whose read port the core takes at
-                           will; k-induction, k = 4
-``hfs_regs``               ``pready``, every ``pslverr`` cause, locks, commands, W1C with
-                           the event winning, registered ``irq``; k-induction, k = 6
-``hfs_search_scheduler``   one record per descriptor in order, budget, hypotheses in queue
-                           order and in step for both consumers, take and hold, progress
-                           within 4·count + 8 cycles; bounded check to depth 26 with at most
-                           3 descriptors, because a full proof did not finish in 10 minutes
-``hfs_ownership``          every LLR and partial-sum row of ``hfs_sc_datapath`` and
-                           ``hfs_psum_network`` is written only while the writing lane
-                           alone references it, at ``L_MAX`` = 4 for N = 32 to 512, with the
-                           issue stream, remaps, combines and starts free within the
-                           sequencer's rules and the macro write one cycle late; proof by
-                           abc pdr
-``hfs_progress``           the decode core at ``L_MAX`` = 2, N = 32, with free code tables,
-                           keeps the rules that the ownership proof assumes and ends a
-                           decode within 231 cycles (the specification's bound scaled to
-                           N = 32 is 311); k-induction with k = 30, not yet closed
-=========================  ===================================================================
+==========================  ==================================================  ===================
+Unit                        Properties                                          Method
+==========================  ==================================================  ===================
+``hfs_result_fifo``         order kept, nothing lost or duplicated (tracked     k-induction, k = 20
+                            beat), level and flags exact, output held under
+                            backpressure, nothing taken in reset
+``hfs_desc_queue``          count follows pushes and clears, entries hold what  k-induction, k = 4
+                            was pushed, a full queue is unchanged by a push
+``hfs_chan_buffer``         ownership set by ``fill_done`` and cleared by       k-induction, k = 4
+                            ``release_buf``, reads return the data written
+                            before ``fill_done``
+``hfs_cce_buffer``          ``s_axis_tready`` rule, LOADED, RECEIVING and       k-induction, k = 4
+                            CCE_COUNT against a reference, one STREAM_ERR at
+                            beat 433, store row writes with their zero
+                            padding, the grant rule and the read data after a
+                            grant, against a store model whose read port the
+                            core takes at will
+``hfs_regs``                ``pready``, every ``pslverr`` cause, locks,         k-induction, k = 6
+                            commands, W1C with the event winning, registered
+                            ``irq``
+``hfs_search_scheduler``    one record per descriptor in order, budget,         bounded check to
+                            hypotheses in queue order and in step for both      depth 26, at most
+                            consumers, take and hold, progress within           3 descriptors
+                            4·count + 8 cycles
+``hfs_ownership``           every LLR and partial-sum row of                    proof by abc pdr
+                            ``hfs_sc_datapath`` and ``hfs_psum_network`` is
+                            written only while the writing lane alone
+                            references it, at ``L_MAX`` = 4 for N = 32 to 512,
+                            with the issue stream, remaps, combines and starts
+                            free within the sequencer's rules and the macro
+                            write one cycle late
+``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction,
+                            free code tables, keeps the rules that the          k = 30, not closed
+                            ownership proof assumes and ends a decode within
+                            231 cycles (the specification's bound scaled to
+                            N = 32 is 311)
+==========================  ==================================================  ===================
+
+The scheduler is checked to a bounded depth because a full proof did not finish in
+10 minutes.
 
 The ownership harness drives the pointer logic with free inputs, so it covers orders of
 operations that no test reaches. Its rules on the inputs (operations are runs of rows of
@@ -235,8 +255,7 @@ in the bank array when it was added, one in control logic and one in the datapat
 m21 was moved by hand to another control line of the interleaver table, with the same
 operator, when that table was rewritten. Each is applied to its own copy of the tree and
 run against the test named in its row. A build error or a time-out is not counted as a
-kill. At most two survivors may be waived, each with its reason in the
-table.
+kill. At most two survivors may be waived, each with its reason in the table.
 
 8 Link level
 ============
