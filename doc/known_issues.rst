@@ -56,19 +56,27 @@ is known to fail.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
+   * - FOUND rule not asserted
+     - No bound checker asserts that a FOUND record comes from a path whose mask holds
+       an enabled entry of the descriptor's list, one of the four invariants of the
+       specification. The result builder checker covers the outcome handshake and the
+       record framing only. The rule is checked at the ports, where every top-level
+       test compares each record with the model and with the truth lines of the
+       stimulus.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
        They were not proved equivalent with eqy. The reasons are in the table. The
-       table holds 32 rows, because the rows of the first draw all kept their lines
-       when the CORESET store moved and the bank array added two. Row m21 was moved by
-       hand to another control line when the interleaver table was rewritten.
+       table holds 32 rows. The 30 rows of the first draw kept their lines when the
+       CORESET store moved into the LLR macros, and a second draw added two in the
+       bank array. Row m21 was moved by hand to another control line when the
+       interleaver table was rewritten.
    * - Coverage holes
-     - Four line points are not reached: three wait arms of the sequencer that the
-       present issue timing never takes, and one ``else`` of the scheduler's PBCH
-       command. Each is believed unreachable and none
-       is proved so. Verilator 5.052 never counts an ``if`` or ``case`` arm whose
-       statement is a ``return``, so eight such arms are excluded although they run.
+     - Four line points are not reached. Three are wait arms of the sequencer that its
+       present issue timing never takes, and one is an ``else`` of the scheduler's PBCH
+       command. Each is believed unreachable, and none is proved so. Verilator 5.052
+       never counts an ``if`` or ``case`` arm whose statement is a ``return``, so eight
+       such arms are excluded although they run.
    * - Worst-case timing set
      - A 32-CCE CORESET holds at most eight independent level-4 DCIs, so the
        48-hypothesis set in ``timing`` has eight full decodes and 40 that the CRC stops
