@@ -58,8 +58,8 @@ store between jobs and to the core during a job, and the owner changes only with
 buffer's hold flag.
 
 Both clients read during a job, because rate recovery of the next hypothesis runs while
-the core decodes. The core reads every one of its trios in a cycle or
-none, and it always wins. A store read is granted in every cycle in which the core
+the core decodes. The core reads every one of its trios in a cycle or none, and it
+always wins. A store read is granted in every cycle in which the core
 issues no macro read, so the decode never waits for the store. The read data of a
 granted store read is present at the macro outputs for the following cycle only and is
 captured in that cycle. A denied read holds only the address stage of rate recovery.
@@ -108,7 +108,7 @@ The parameters are listed below.
 ==========  =======  ===========================================================
 Parameter   Default  Description
 ==========  =======  ===========================================================
-``L_MAX``   8        largest list size, 1 to 8; lanes 0 to ``L_MAX``-1 are built
+``L_MAX``   8        largest list size, 1 to 8, with lanes 0 to ``L_MAX``-1 built
 ==========  =======  ===========================================================
 
 3 APB4 access
@@ -227,9 +227,9 @@ positive LLR favours bit 0. ``s_axis_tlast`` marks the last beat.
 Each stream is written into the CCE buffer from LLR 0. The first beat sets
 ``STATUS.RECEIVING``. The beat with ``s_axis_tlast`` clears it, sets ``STATUS.LOADED``
 and latches ``CCE_COUNT`` as floor(8B/108) capped at 32, where B is the number of beats
-of the stream, padding included. A stream of one beat never shows ``RECEIVING``. A stream has at most 432 beats that are stored (32 CCEs). Later beats of
-the same stream are accepted and dropped, and the first of them sets
-``IRQ_STATUS.STREAM_ERR``.
+of the stream, padding included. A stream of one beat never shows ``RECEIVING``. A
+stream has at most 432 beats that are stored (32 CCEs). Later beats of the same stream
+are accepted and dropped, and the first of them sets ``IRQ_STATUS.STREAM_ERR``.
 
 5.3 Ready rule
 --------------
@@ -290,8 +290,8 @@ buffer never changes under a running job.
 
 While ``STATUS.BUSY`` is one, writes to ``JOB_CFG``, ``RNTI[e]``, ``DESC_PUSH`` and
 ``CTRL`` (any value, including zero) are refused with ``pslverr``. While idle, a ``CTRL``
-write with no command bit has no effect and no error. ``IRQ_STATUS`` and ``IRQ_ENABLE`` stay writable,
-and every register stays readable.
+write with no command bit has no effect and no error. ``IRQ_STATUS`` and ``IRQ_ENABLE``
+stay writable, and every register stays readable.
 
 ``CTRL.CLEAR_QUEUE`` empties the queue while idle. ``DESC_PUSH`` appends at position
 ``QUEUE_COUNT``.
@@ -403,8 +403,8 @@ without loss.
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are
 both one. It is driven from a register, gated by ``rst_n``, so it follows a change of
-either register one cycle later and is low throughout reset. When a W1C write meets an event that sets the same bit in one cycle, the
-event wins and the bit stays set.
+either register one cycle later and is low throughout reset. When a W1C write meets an
+event that sets the same bit in one cycle, the event wins and the bit stays set.
 
 10 Reset
 ========
@@ -642,7 +642,7 @@ lower lane, and the record is FOUND when there is one.
 12 Invariants and bounds
 ========================
 
-The following hold in every decode and are checked by assertions.
+The following hold in every decode and every job.
 
 - The number of live paths after the q-th selection of a decode is exactly min(2^q, L).
 - No row of LLRs or partial sums is written while two live paths reference it. Paths
