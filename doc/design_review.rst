@@ -12,11 +12,13 @@ Heifer-SCL design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time by reading the plan against the
 requirements. The move of the CORESET store into the LLR macros was reviewed the same
-way against the requirements, the plan and the specification (DR-9 to DR-11), and the
-reviewer's recount of the macro bits, the rows, the read-port contention and the rate
-recovery time found no budget broken. Each finding below was shown with a failing case. The table gives the
-fix taken into the specification and the test or run that covers it. A test that is
-not written yet is marked so.
+way against the requirements, the plan and the specification (DR-9 to DR-11). That
+review recounted the macro bits, the rows, the read-port contention and the
+rate-recovery time and found no budget broken.
+
+Each finding below was shown with a failing case. The table gives the fix taken into
+the specification and the test or run that covers it. Section numbers in the table are
+those of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -32,18 +34,18 @@ not written yet is marked so.
        holds S1, so job 2 decodes the old slot, and a START during a half-received S2
        decodes a mix of both.
      - High
-     - LOADED flag set by TLAST and taken by the job; a started job waits for TLAST
-       (specification sections 5.2 and 6.3).
-     - ``make test``: top-level tests ``start_order`` and ``stream_rules`` (START
-       before and during a stream, two jobs back to back).
+     - LOADED flag set by TLAST and taken by the job. A started job waits for TLAST
+       (sections 5.2 and 6.3).
+     - Top-level tests ``start_order`` and ``stream_rules`` (START before and during
+       a stream, two jobs back to back).
    * - DR-2
      - PBCH job with a clean MIB. The survivor mask is the union of descriptor lists,
        which is empty in PBCH mode, so every path is dropped at parity bit 8.
      - High
      - PBCH checks all 24 parity bits unmasked with a one-entry mask and picks the
-       lowest-metric path (11.13, 11.15). PBCH START with a non-empty queue is refused,
-       and fewer than 8 loaded CCEs give INVALID.
-     - ``make test``: ``job_pbch_l1``, ``job_pbch_l8`` and ``pbch_rules`` (refused
+       lowest-metric path (sections 11.13 and 11.15). PBCH START with a non-empty
+       queue is refused, and fewer than 8 loaded CCEs give INVALID.
+     - Top-level tests ``job_pbch_l1``, ``job_pbch_l8`` and ``pbch_rules`` (refused
        START with descriptors queued, short streams giving INVALID).
    * - DR-3
      - N = 256, L = 2, fork at leaf 251. The combine of node 248 to 251 needs the clone's
@@ -53,31 +55,34 @@ not written yet is marked so.
      - High
      - Separate LLR and partial-sum pointer tables, clones copy all pointers, and every
        write of a stage moves every live lane's pointer of that kind to its own bank.
-     - Reference-count assertion in the core checker, run in every test that holds the
-       core. Decode-core tests ``core/sweep`` and ``core/random`` (forks next to
-       information bits, rate-1 nodes followed by leaves and rate-0 nodes).
+     - Reference-count assertions of the core checker (``a_llr_write_owned``,
+       ``a_flop_write_owned``, ``a_psum_write_owned``), run in every test that holds
+       the core. Decode-core tests ``core/sweep`` and ``core/random`` (forks next to
+       information bits, rate-1 nodes followed by leaves and rate-0 nodes). The
+       ``hfs_ownership`` proof of ``make formal``.
    * - DR-4
      - L = 2, A = 40. A path that fails the first parity bit is removed, so the live
        count falls below min(2^i, L) and the invariant fails in ordinary decodes.
      - Medium
-     - Superseded by SR-1: failing paths are flagged, not removed, so the invariant
-       holds exactly as the requirements state it (12).
-     - Live-count assertion in the path checker, run in every test.
+     - Superseded by SR-1. Failing paths are flagged, not removed, so the invariant
+       holds exactly as the requirements state it (section 12).
+     - Live-count assertion of the path checker (``a_live_count``), run in every test
+       that holds the path unit.
    * - DR-5
      - PDCCH START with an empty queue. No record is ever produced, the job never
        ends, and configuration and input stay blocked until reset.
      - High
      - A PDCCH job with an empty queue ends at once with JOB_DONE and no record,
-       without taking the buffer (6.1).
-     - ``make test``: top-level tests ``empty_job`` and ``reset_decode`` (empty job
-       started in the first cycle after reset).
+       without taking the buffer (section 6.1).
+     - Top-level tests ``empty_job`` and ``reset_decode`` (empty job started in the
+       first cycle after reset).
    * - DR-6
      - An invalid descriptor sharing a key with a valid one became a member and got two
        records, and SKIPPED against INVALID was undefined once the budget was reached.
      - Medium
      - Validity is decided first. Members are valid descriptors with equal keys, and
-       SKIPPED applies to valid descriptors only (7.1 to 7.3).
-     - ``make test``: ``desc_rules`` (invalid descriptors sharing keys with valid
+       SKIPPED applies to valid descriptors only (sections 7.1 to 7.3).
+     - Top-level tests ``desc_rules`` (invalid descriptors sharing keys with valid
        ones, invalid descriptors after the budget, budgets 0, 1 and exact) and
        ``random_job``.
    * - DR-7
@@ -85,13 +90,13 @@ not written yet is marked so.
        of them in flops, adding area and missing the macro requirement.
      - Medium
      - Each memory wrapper instance selects macro or flops by an explicit parameter.
-     - ``make synth`` reports the macro count and bits.
+     - ``make synth``, which reports the macro count and bits.
    * - DR-8
      - The plan's cycle and area estimates were low.
      - Low
      - Estimates corrected. Partial sums are shared by pointer and never copied.
-     - Cycle figures from ``make test`` (``timing``, ``job_timing_worst``). Area from
-       ``make synth``.
+     - Cycle figures from the top-level tests ``timing`` and ``job_timing_worst``,
+       area from ``make synth``.
    * - SR-1
      - L = 8, noise-only candidate, one RNTI. If four paths pass parity bit 7 and
        failing paths are freed, the selection at each later parity bit keeps both
@@ -99,17 +104,17 @@ not written yet is marked so.
        CRC almost every time.
      - High
      - A failing path is flagged (mask zero), keeps competing and can never win. The
-       decode ends when every path is flagged (11.13).
-     - Model check on noise-only candidates (``make test``, model checks). Top-level
-       tests ``noise_l8`` and ``job_corner_noise_l8`` (no FOUND over noise at L = 8).
+       decode ends when every path is flagged (section 11.13).
+     - False-alarm check of ``script/model`` on noise-only candidates. Top-level tests
+       ``noise_l8`` and ``job_corner_noise_l8`` (no FOUND over noise at L = 8).
    * - SR-2
      - CORESET A is loaded and idle while the source starts CORESET B just before
        START for A. B overwrites A, and A's descriptors are decoded on B's soft bits
        with no error.
      - High
      - ``s_axis_tready`` is low while a CORESET is loaded and unused, and
-       ``CTRL.DISCARD`` drops an unused CORESET (5.3).
-     - ``make test``: ``stream_rules`` (a second stream held off while a CORESET is
+       ``CTRL.DISCARD`` drops an unused CORESET (section 5.3).
+     - Top-level test ``stream_rules`` (a second stream held off while a CORESET is
        loaded, DISCARD releasing it).
    * - SR-3
      - Hypotheses of different A with the output stalled. The builder reorders h0's
@@ -117,8 +122,8 @@ not written yet is marked so.
        h2's, so a FOUND record carries a wrong payload.
      - High
      - Decided payload bits are stored at index Pi(k), in payload order, so no table
-       is needed once the decode ends (11.12).
-     - ``make test``: ``holdoff`` (output held for 6,000 cycles with hypotheses of
+       is needed once the decode ends (section 11.12).
+     - Top-level test ``holdoff`` (output held for 6,000 cycles with hypotheses of
        different sizes decoded behind it).
    * - DR-9
      - N = 512, L = 8, with rate recovery of a level-16 candidate in the second half of
@@ -128,21 +133,21 @@ not written yet is marked so.
        channel LLRs with no error.
      - High
      - A granted read is captured in exactly the next cycle, and a denied read holds
-       only the address stage of rate recovery (1.1).
-     - ``make test``: top-level ``contention`` at ``L_MAX`` = 8 and 2 (N = 512 decodes
+       only the address stage of rate recovery (section 1.1).
+     - Top-level test ``contention`` at ``L_MAX`` = 8 and 2 (N = 512 decodes
        followed by level-16 candidates and by candidates that repeat past N), the rate
        bench with random core reads, and the front-checker assertion that every
-       granted store read is captured in the next cycle.
+       granted store read is captured in the next cycle (``a_grant_captured``).
    * - DR-10
      - The plan let the first beat of a new stream clear LOADED while the
        specification holds ``s_axis_tready`` low while LOADED is set. A store-write
        guard built from the plan would let stream B overwrite an unused CORESET A.
      - Medium
-     - The plan follows the ready rule of 5.3, and the store is written only by
-       accepted beats (1.1).
+     - The plan follows the ready rule of section 5.3, and the store is written only
+       by accepted beats (section 1.1).
      - Front-checker assertion that no store row is written while LOADED is set, a
-       job holds the buffer or the core decodes. ``stream_rules`` and
-       ``stream_edges`` on the new store.
+       job holds the buffer or the core decodes (``a_store_write_idle``). Top-level
+       tests ``stream_rules`` and ``stream_edges`` on the new store.
    * - DR-11
      - The bank array's multiplexers on the macro write data, address and enable and
        on the read address add a gate to the f/g-to-macro path, which synthesis closed
@@ -151,5 +156,5 @@ not written yet is marked so.
      - The write ports follow the hold flag, a flop that changes only between jobs.
        The core writes an LLR row from its result register one cycle after computing
        it, with a second bypass, and announces its macro reads from a sequencer flop
-       (1.1).
-     - ``make synth``: setup slack and the worst paths' end points.
+       (section 1.1).
+     - Setup slack and the end points of the worst paths in ``make synth``.
