@@ -9,10 +9,11 @@ Heifer-SCL design review
 1 Findings
 ==========
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time by reading the plan against the
-requirements. The move of the CORESET store into the LLR macros was reviewed the same
-way against the requirements, the plan and the specification (DR-9 to DR-11). That
+The architecture was reviewed before design work by reviewers who were given only the
+requirements and the architecture, and a second time by reading the architecture
+against the requirements. The move of the CORESET store into the LLR macros was reviewed
+the same way against the requirements, the architecture and the specification (DR-9 to
+DR-11). That
 review recounted the macro bits, the rows, the read-port contention and the
 rate-recovery time and found no budget broken.
 
@@ -92,7 +93,7 @@ those of the specification.
      - Each memory wrapper instance selects macro or flops by an explicit parameter.
      - ``make synth``, which reports the macro count and bits.
    * - DR-8
-     - The plan's cycle and area estimates were low.
+     - The architecture's cycle and area estimates were low.
      - Low
      - Estimates corrected. Partial sums are shared by pointer and never copied.
      - Cycle figures from the top-level tests ``timing`` and ``job_timing_worst``,
@@ -139,12 +140,13 @@ those of the specification.
        bench with random core reads, and the front-checker assertion that every
        granted store read is captured in the next cycle (``a_grant_captured``).
    * - DR-10
-     - The plan let the first beat of a new stream clear LOADED while the
+     - The architecture let the first beat of a new stream clear LOADED while the
        specification holds ``s_axis_tready`` low while LOADED is set. A store-write
-       guard built from the plan would let stream B overwrite an unused CORESET A.
+       guard built from the architecture would let stream B overwrite an unused
+       CORESET A.
      - Medium
-     - The plan follows the ready rule of section 5.3, and the store is written only
-       by accepted beats (section 1.1).
+     - The architecture follows the ready rule of section 5.3, and the store is
+       written only by accepted beats (section 1.1).
      - Front-checker assertion that no store row is written while LOADED is set, a
        job holds the buffer or the core decodes (``a_store_write_idle``). Top-level
        tests ``stream_rules`` and ``stream_edges`` on the new store.
