@@ -73,7 +73,7 @@ is known to fail.
        interleaver table was rewritten.
    * - Coverage holes
      - Four line points are not reached. Three are wait arms of the sequencer that its
-       present issue timing never takes, and one is an ``else`` of the scheduler's PBCH
+       present operation timing never takes, and one is an ``else`` of the scheduler's PBCH
        command. Each is believed unreachable, and none is proved so. Verilator 5.052
        never counts an ``if`` or ``case`` arm whose statement is a ``return``, so eight
        such arms are excluded although they run.
@@ -109,7 +109,7 @@ is known to fail.
      - The formal harness of the CCE buffer stops at the store port of the bank array.
        The trio and row mapping of the bank array is checked in simulation, by shadow
        copies of every row in the bank checker, and not proved.
-   * - Read claim ahead of the issue
+   * - Macro read claimed one cycle early
      - The sequencer claims the macro read port one cycle ahead from the next node. It
        would also claim a cycle in which the last row of an operation is held back for
        request room, and the store read would then wait one cycle with no harm. No
