@@ -224,7 +224,7 @@ Unit                        Properties                                          
                             ``hfs_sc_datapath`` and ``hfs_psum_network`` is
                             written only while the writing lane alone
                             references it, at ``L_MAX`` = 4 for N = 32 to 512,
-                            with the issue stream, remaps, combines and starts
+                            with the operations, remaps, combines and starts
                             free within the sequencer's rules and the macro
                             write one cycle late
 ``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction,
