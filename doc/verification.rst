@@ -26,35 +26,86 @@ fixed seeds, random initial state (``--x-assign unique --x-initial unique`` and
 
 The benches and checks are listed below. All run in ``make test`` unless marked.
 
-=======================  ==================================================================
-Bench or check           Scope
-=======================  ==================================================================
-``script/model``         model against py3gpp: clean DCIs at every level, both sides of
-                         the puncturing and shortening switch, repetition beyond 3N,
-                         nrBCH MIBs, double precision at L = 1 against
-                         ``nrPolarDecode``, noise-only false alarms, and an independent
-                         reading of the search rules
-``script/stimulus``      committed jobs equal their generator, and every truth line is
-                         decoded again with py3gpp
-``script/code-tables``   generated tables and constructor output against py3gpp
-``mem``, ``mem_full``    memory wrapper, macro and flop variants compared, also at 92 by
-                         32 bits (``mem_full``)
-``code``                 code constructor against the model, every N from 32 to 512, all
-                         rate-matching modes, PBCH, reset in mid-build
-``rate``                 CCE buffer, bank array store, rate recovery and channel buffer
-                         against the model, every level, full-scale LLRs, overflowing
-                         streams, reset, with random core reads that deny store grants
-``core_path``,           path unit against its own reference of specification sections
-``core_path_l2``         11.12 and 11.13, at ``L_MAX`` = 8 and 2
-``core``                 decode core beside the bank array against the model at L = 1 to
-                         8, N = 32 to 512, node shortcuts, ties, flagged paths, clean
-                         codewords, cycle bound, with random store reads under the core
-``top``, ``top_l2``      the block at ``L_MAX`` = 8 and 2 against the model (section 3)
-``make coverage``        line and branch coverage and the cover points (section 5)
-``make formal``          SymbiYosys proofs (section 6)
-``make mutants``         32 planted faults (section 7)
-``make link``            link-level comparison, outside CI (section 8)
-=======================  ==================================================================
++-------------------------+--------------------------------------------------------------------+
+| Bench or check          | Scope                                                              |
++=========================+====================================================================+
+| ``script/model``        | model against py3gpp: clean DCIs at every level, both sides of     |
+|                         | the puncturing and shortening switch, repetition beyond 3N,        |
+|                         | nrBCH MIBs, double precision at L = 1 against                      |
+|                         | ``nrPolarDecode``, noise-only false alarms, and an independent     |
+|                         | reading of the search rules                                        |
++-------------------------+--------------------------------------------------------------------+
+| ``script/stimulus``     | committed jobs equal their generator, and every truth line is      |
+|                         | decoded again with py3gpp                                          |
++-------------------------+--------------------------------------------------------------------+
+| ``script/code-tables``  | generated tables and constructor output against py3gpp             |
++-------------------------+--------------------------------------------------------------------+
+| ``mem``, ``mem_full``   | memory wrapper, macro and flop variants, also at 92 by 32 bits     |
+|                         | (``mem_full``)                                                     |
++-------------------------+--------------------------------------------------------------------+
+| ``code``                | code constructor against the model, every N from 32 to 512, all    |
+|                         | rate-matching modes, PBCH, reset in mid-build                      |
++-------------------------+--------------------------------------------------------------------+
+| ``rate``                | CCE buffer, bank array store, rate recovery and channel buffer     |
+|                         | against the model, every level, full-scale LLRs, overflowing       |
+|                         | streams, reset, with random core reads that deny store grants      |
++-------------------------+--------------------------------------------------------------------+
+| ``core_path``,          | path unit against its own reference of specification sections      |
+| ``core_path_l2``        | 11.12 and 11.13, at ``L_MAX`` = 8 and 2                            |
++-------------------------+--------------------------------------------------------------------+
+| ``core``                | decode core beside the bank array against the model at L = 1 to    |
+|                         | 8, N = 32 to 512, node shortcuts, ties, flagged paths, clean       |
+|                         | codewords, cycle bound, with random store reads under the core     |
++-------------------------+--------------------------------------------------------------------+
+| ``top``, ``top_l2``     | the block at ``L_MAX`` = 8 and 2 against the model (section 3)     |
++-------------------------+--------------------------------------------------------------------+
+| ``make coverage``       | line and branch coverage and the cover points (section 5)          |
++-------------------------+--------------------------------------------------------------------+
+| ``make formal``         | SymbiYosys proofs (section 6)                                      |
++-------------------------+--------------------------------------------------------------------+
+| ``make mutants``        | 32 planted faults (section 7)                                      |
++-------------------------+--------------------------------------------------------------------+
+| ``make link``           | link-level comparison, outside CI (section 8)                      |
++-------------------------+--------------------------------------------------------------------+
+
+The unit benches run the tests below, named as in the test list of the Makefile.
+
++-------------------------+--------------------------------------------------------------------+
+| Test                    | Purpose                                                            |
++=========================+====================================================================+
+| ``mem/random``,         | random writes and reads of the macro and flop variants against a   |
+| ``mem_full/random``     | reference array                                                    |
++-------------------------+--------------------------------------------------------------------+
+| ``code/single``         | directed and random hypotheses one at a time, every N and          |
+|                         | rate-matching mode that exists                                     |
++-------------------------+--------------------------------------------------------------------+
+| ``code/stream``         | hypotheses back to back through the double buffer                  |
++-------------------------+--------------------------------------------------------------------+
+| ``code/reset``          | reset in mid-build                                                 |
++-------------------------+--------------------------------------------------------------------+
+| ``rate/directed``       | every level, both switch points, PBCH and repetition beyond 3N,    |
+|                         | one hypothesis at a time, then DISCARD and streams that end        |
+|                         | short, inside a store row and past 32 CCEs, each offered while     |
+|                         | the one before is held                                             |
++-------------------------+--------------------------------------------------------------------+
+| ``rate/random``         | random stream lengths and LLR profiles (full scale included),      |
+|                         | random candidates and random core reads and writes, with the next  |
+|                         | stream offered during a job                                        |
++-------------------------+--------------------------------------------------------------------+
+| ``rate/reset``          | reset in mid-stream, in mid-fill and with the channel buffer full, |
+|                         | each followed by a beat in the first cycle after reset             |
++-------------------------+--------------------------------------------------------------------+
+| ``core_path/random``,   | random selections and parity checks against the bench's own        |
+| ``core_path_l2/random`` | reference                                                          |
++-------------------------+--------------------------------------------------------------------+
+| ``core/sweep``          | every list size and N, node shortcuts, ties, flagged paths and     |
+|                         | clean codewords                                                    |
++-------------------------+--------------------------------------------------------------------+
+| ``core/random``         | 240 random hypotheses                                              |
++-------------------------+--------------------------------------------------------------------+
+| ``core/bound``          | 12 hypotheses of N = 512, L = 8, A = 140 back to back against the  |
+|                         | 2,400-cycle bound                                                  |
++-------------------------+--------------------------------------------------------------------+
 
 3 Top-level tests
 =================
@@ -64,63 +115,85 @@ record count, the counters, JOB_DONE and ``irq``, the truth lines of the stimulu
 the cycle bounds of the specification while the output is ready. The tests are listed
 below.
 
-========================  =================================================================
-Test                      Purpose
-========================  =================================================================
-``job_blind_l1`` to       blind search at L = 1, 2, 3, 4 and 8 over CORESETs with DCIs at
-``job_blind_lN``          every level, noise-only candidates and wrong-RNTI DCIs
-``job_pbch_l1``,          PBCH from ``nrBCH`` at L = 1 and 8
-``job_pbch_l8``
-``job_corner_*``          ties at the prune, CRC-flagged paths, full-scale LLRs, level 16,
-                          the puncturing and shortening switch at L = 8, one RNTI matching
-                          twice, overlapping candidates, noise at L = 8
-``timing``                worst-case set of 48 hypotheses, every N = 512, L = 8, A = 140
-                          record spacing, and each descriptor as a job of its own
-``job_timing_worst``      the same set as a job file
-``regs``, ``access``      reset values, every access rule of specification sections 3, 4
-                          and 6.4
-``empty_job``             empty-queue job, then a normal job
-``desc_rules``            duplicates, invalid descriptors sharing keys, budgets 0, 1, H,
-                          48 descriptors and a refused 49th push
-``pbch_rules``            refused PBCH START, short streams giving INVALID, budget ignored
-``start_order``,          START before and during a stream, back-to-back jobs, a second
-``stream_rules``          stream held off, DISCARD, overflow, DISCARD in the TLAST cycle
-``reset_mid``,            reset in mid-job with traffic on all ports, and an APB access and
-``reset_decode``          an input beat in the first cycle after reset
-``backpressure``,         output held for thousands of cycles with records of different
-``holdoff``               sizes behind it, then random ready
-``random_job``,           random jobs back to back, random list sizes, stream gaps and
-``random_list``           backpressure
-``irq_race``              W1C and DESC_PUSH against the cycle a job ends
-``noise_l8``              noise CORESETs at L = 8 with all 32 entries enabled, no FOUND
-``contention``            level-8 and level-16 candidates, some repeating past N and some
-                          starting inside a store row, decoded right behind N = 512
-                          hypotheses, so their rate recovery meets the core's macro reads,
-                          with the output always ready and under backpressure
-``stream_edges``          streams of 1, 27, 81, 189, 405, 431, 432 and 433 beats and a
-                          stream after DISCARD, each followed by a job over its last whole
-                          CCEs
-``reset_edges``           reset in mid-stream and during an N = 512 decode, then an APB
-                          access and a stream beat in the first cycle after reset and a
-                          job whose records depend on the first store row
-``clean_sizes``           DCIs encoded in the bench at the payload edges of every level
-                          (K = E at level 1, A = 139 and 140 at level 2, A = 12 at every
-                          level) with correct signs at full scale, wide and small
-                          magnitudes, and some with 4 percent sign errors, at list sizes
-                          1 to ``L_MAX``, each clean one FOUND with its payload and RNTI
-``end_restart``           START swept across the cycle in which a PBCH or a PDCCH job ends,
-                          with the next CORESET held behind the job, so a START in the first
-                          idle cycle meets the stream's first beat
-``overflow_race``         W1C of STREAM_ERR swept across the cycle in which the 433rd beat
-                          sets it and across the 434th beat, which must not set it again
-``tlast_start``           START placed from three cycles before to two cycles after the
-                          TLAST beat of streams of 1, 9, 31 and 32 CCEs, the first
-                          descriptor being a DCI encoded in the bench on the last CCE
-``reset_end``             reset swept across the end of a job, from before its record
-                          leaves to after JOB_DONE, with the beats out before it checked as
-                          a prefix of the model's record, then a first-cycle APB write and
-                          stream beat and a job over the new stream
-========================  =================================================================
++--------------------------+--------------------------------------------------------------------+
+| Test                     | Purpose                                                            |
++==========================+====================================================================+
+| ``job_blind_l1`` to      | blind search at L = 1, 2, 3, 4 and 8 over CORESETs with DCIs at    |
+| ``job_blind_lN``         | every level, noise-only candidates and wrong-RNTI DCIs             |
++--------------------------+--------------------------------------------------------------------+
+| ``job_pbch_l1``,         | PBCH from ``nrBCH`` at L = 1 and 8                                 |
+| ``job_pbch_l8``          |                                                                    |
++--------------------------+--------------------------------------------------------------------+
+| ``job_corner_*``         | ties at the prune, CRC-flagged paths, full-scale LLRs, level 16,   |
+|                          | the puncturing and shortening switch at L = 8, one RNTI matching   |
+|                          | twice, overlapping candidates, noise at L = 8                      |
++--------------------------+--------------------------------------------------------------------+
+| ``timing``               | worst-case set of 48 hypotheses, every N = 512, L = 8, A = 140     |
+|                          | record spacing, and each descriptor as a job of its own            |
++--------------------------+--------------------------------------------------------------------+
+| ``job_timing_worst``     | the same set as a job file                                         |
++--------------------------+--------------------------------------------------------------------+
+| ``regs``, ``access``     | reset values, every access rule of specification sections 3, 4     |
+|                          | and 6.4                                                            |
++--------------------------+--------------------------------------------------------------------+
+| ``empty_job``            | empty-queue job, then a normal job                                 |
++--------------------------+--------------------------------------------------------------------+
+| ``desc_rules``           | duplicates, invalid descriptors sharing keys, budgets 0, 1, H,     |
+|                          | 48 descriptors and a refused 49th push                             |
++--------------------------+--------------------------------------------------------------------+
+| ``pbch_rules``           | refused PBCH START, short streams giving INVALID, budget ignored   |
++--------------------------+--------------------------------------------------------------------+
+| ``start_order``,         | START before and during a stream, back-to-back jobs, a second      |
+| ``stream_rules``         | stream held off, DISCARD, overflow, DISCARD in the TLAST cycle     |
++--------------------------+--------------------------------------------------------------------+
+| ``reset_mid``,           | reset in mid-job with traffic on all ports, and an APB access and  |
+| ``reset_decode``         | an input beat in the first cycle after reset                       |
++--------------------------+--------------------------------------------------------------------+
+| ``backpressure``,        | output held for thousands of cycles with records of different      |
+| ``holdoff``              | sizes behind it, then random ready                                 |
++--------------------------+--------------------------------------------------------------------+
+| ``random_job``,          | random jobs back to back, random list sizes, stream gaps and       |
+| ``random_list``          | backpressure                                                       |
++--------------------------+--------------------------------------------------------------------+
+| ``irq_race``             | W1C and DESC_PUSH against the cycle a job ends                     |
++--------------------------+--------------------------------------------------------------------+
+| ``noise_l8``             | noise CORESETs at L = 8 with all 32 entries enabled, no FOUND      |
++--------------------------+--------------------------------------------------------------------+
+| ``contention``           | level-8 and level-16 candidates, some repeating past N and some    |
+|                          | starting inside a store row, decoded right behind N = 512          |
+|                          | hypotheses, so their rate recovery meets the core's macro reads,   |
+|                          | with the output always ready and under backpressure                |
++--------------------------+--------------------------------------------------------------------+
+| ``stream_edges``         | streams of 1, 27, 81, 189, 405, 431, 432 and 433 beats and a       |
+|                          | stream after DISCARD, each followed by a job over its last whole   |
+|                          | CCEs                                                               |
++--------------------------+--------------------------------------------------------------------+
+| ``reset_edges``          | reset in mid-stream and during an N = 512 decode, then an APB      |
+|                          | access and a stream beat in the first cycle after reset and a      |
+|                          | job whose records depend on the first store row                    |
++--------------------------+--------------------------------------------------------------------+
+| ``clean_sizes``          | DCIs encoded in the bench at the payload edges of every level      |
+|                          | (K = E at level 1, A = 139 and 140 at level 2, A = 12 at every     |
+|                          | level) with correct signs at full scale, wide and small            |
+|                          | magnitudes, and some with 4 percent sign errors, at list sizes     |
+|                          | 1 to ``L_MAX``, each clean one FOUND with its payload and RNTI     |
++--------------------------+--------------------------------------------------------------------+
+| ``end_restart``          | START swept across the cycle in which a PBCH or a PDCCH job ends,  |
+|                          | with the next CORESET held behind the job, so a START in the first |
+|                          | idle cycle meets the stream's first beat                           |
++--------------------------+--------------------------------------------------------------------+
+| ``overflow_race``        | W1C of STREAM_ERR swept across the cycle in which the 433rd beat   |
+|                          | sets it and across the 434th beat, which must not set it again     |
++--------------------------+--------------------------------------------------------------------+
+| ``tlast_start``          | START placed from three cycles before to two cycles after the      |
+|                          | TLAST beat of streams of 1, 9, 31 and 32 CCEs, the first           |
+|                          | descriptor being a DCI encoded in the bench on the last CCE        |
++--------------------------+--------------------------------------------------------------------+
+| ``reset_end``            | reset swept across the end of a job, from before its record        |
+|                          | leaves to after JOB_DONE, with the beats out before it checked as  |
+|                          | a prefix of the model's record, then a first-cycle APB write and   |
+|                          | stream beat and a job over the new stream                          |
++--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
 ``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``clean_sizes``,
