@@ -41,8 +41,8 @@ gl-inputs:
 # instead, DFFHQx4 being the only flop cell. Yosys only removes unconnected
 # wires and cells on the way, and the macros stay instances of their model.
 #
-# On the full-size netlist of about 360,000 cells the flattening takes about
-# 3 minutes and 5.6 GB, the Verilator build about 11 minutes and 4.6 GB, and
+# On the full-size netlist of about 330,000 cells the target takes about
+# 15 minutes and at most 5.4 GB, most of it in the Verilator build, and
 # job_blind_l2 runs in a few seconds. GL_BUILD_TIMEOUT bounds each build step.
 
 GL_GATE_COPIES := $(addprefix $(GL_BUILD)/cells/,$(notdir $(GL_GATES)))
