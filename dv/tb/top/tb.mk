@@ -19,6 +19,7 @@ top_SRCS  := \
 	dv/tb/top/hfs_tb_pkg.sv \
 	dv/tb/top/hfs_tb_directed_pkg.sv \
 	dv/tb/top/hfs_tb_corner_pkg.sv \
+	dv/tb/top/hfs_tb_control_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -109,4 +110,9 @@ TOP_TESTS := \
 	top_l2/pbch_rules.1 \
 	top_l2/access.1 \
 	top_l2/contention.1 \
-	top_l2/clean_sizes.1
+	top_l2/clean_sizes.1 \
+	top/irq_cross.1 \
+	top/job_boundary.1 \
+	top/shared_key.1 \
+	top_l2/job_boundary.1 \
+	top_l2/shared_key.1
