@@ -117,6 +117,21 @@ Test                      Purpose
                           leaves to after JOB_DONE, with the beats out before it checked as
                           a prefix of the model's record, then a first-cycle APB write and
                           stream beat and a job over the new stream
+``irq_cross``             W1C writes of several causes swept across the cycle in which
+                          STREAM_ERR or JOB_DONE is set, where the other written causes
+                          must clear and the event's own bit stay set, and an empty job's
+                          JOB_DONE set in the cycle of a stream's STREAM_ERR with a W1C of
+                          every cause in that cycle
+``job_boundary``          counters kept over refused STARTs and idle commands, locked
+                          writes refused from the second cycle of a job, CNT_CYCLES
+                          counting every busy cycle, and back-to-back reads swept across
+                          the end of a job, where BUSY, QUEUE_COUNT, JOB_DONE and the final
+                          counters must change in one cycle (also at ``L_MAX`` = 2)
+``shared_key``            48 descriptors of one key over lists with and without the DCI's
+                          RNTI and a list with no enabled entry, under backpressure, with
+                          budgets 0 and 1 and a second key, two members at indices 20 and
+                          47 among invalid descriptors, and PBCH jobs at other list sizes
+                          in between (also at ``L_MAX`` = 2)
 ========================  =================================================================
 
 4 Assertions
