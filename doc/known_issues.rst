@@ -132,8 +132,6 @@ is known to fail.
        design, is at fault. The test draws that stream with no lower limit on its
        length, and it must draw one that is still arriving when STATUS is read. The
        listed seeds 1 and 2 pass, as do seeds 5002 to 5121.
-   * - Rules without a top-level check
-     - The saturation of ``CNT_CYCLES`` at 2^32-1 is out of reach in simulation. No
-       test reads STATUS in the cycle of a one-beat stream's beat, so the rule that
-       such a stream never shows RECEIVING is checked only through the STATUS that
-       follows it.
+   * - ``CNT_CYCLES`` saturation
+     - The saturation of ``CNT_CYCLES`` at 2^32-1 is not tested, because a job would
+       have to run for 2^32 cycles.

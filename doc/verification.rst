@@ -127,6 +127,10 @@ Test                      Purpose
                           counting every busy cycle, and back-to-back reads swept across
                           the end of a job, where BUSY, QUEUE_COUNT, JOB_DONE and the final
                           counters must change in one cycle (also at ``L_MAX`` = 2)
+``stream_status``         STATUS read back to back on both phases across streams of 1, 2,
+                          3, 13, 14, 27, 432 and 433 beats, where RECEIVING, LOADED and
+                          CCE_COUNT must follow the first beat and the TLAST beat, a
+                          one-beat stream never shows RECEIVING and no beat is stalled
 ``shared_key``            48 descriptors of one key over lists with and without the DCI's
                           RNTI and a list with no enabled entry, under backpressure, with
                           budgets 0 and 1 and a second key, two members at indices 20 and

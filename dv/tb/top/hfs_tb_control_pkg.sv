@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hfs_tb_control_pkg.sv : interrupt, job-boundary and shared-key tests
+// hfs_tb_control_pkg.sv : interrupt, job-boundary, stream and shared-key tests
 // ----------------------------------------------------------------------------
 
 package hfs_tb_control_pkg;
@@ -32,10 +32,11 @@ package hfs_tb_control_pkg;
     task automatic run(string name, string job_path);
       env.apply_pins();
       case (name)
-        "irq_cross", "job_boundary", "shared_key": begin
+        "irq_cross", "job_boundary", "stream_status", "shared_key": begin
           watch_tlast();
           if (name == "irq_cross") test_irq_cross();
           else if (name == "job_boundary") test_job_boundary();
+          else if (name == "stream_status") test_stream_status();
           else test_shared_key();
           tlast_watch = 1'b0;
           check(tlast_errors == 0, $sformatf(
@@ -754,6 +755,120 @@ package hfs_tb_control_pkg;
       check(checks_failed == errors, $sformatf(
             "%s: locked writes refused from the first transfer, counters cleared and counting", what
             ));
+    endtask
+
+    // ------------------------------------------------------------------------
+    // stream_status
+    // ------------------------------------------------------------------------
+
+    // STATUS read back to back, on both phases, across streams of 1 to 3
+    // beats, around a whole CCE and around the last stored beat, each
+    // flowing without gaps from a known edge
+    task automatic test_stream_status();
+      int lengths[$] = '{1, 2, 3, 13, 14, 27, 432, 433};
+      env.apb.idle_percent   = 0;
+      env.source.gap_percent = 0;
+      foreach (lengths[n]) begin
+        for (int phase = 0; phase < 2; phase++) stream_status(lengths[n], phase);
+      end
+      expect_hit("STATUS read in the cycle after a one-beat stream");
+      expect_hit("STATUS read in the cycle after a first beat");
+      expect_hit("STATUS read in the last cycle before LOADED");
+      expect_hit("STATUS read in the first cycle of LOADED");
+    endtask
+
+    task automatic stream_status(int beats, int phase);
+      string                  what = $sformatf("stream of %0d beats, phase %0d", beats, phase);
+      tb_job                  job = new(what);
+      logic            [31:0] rdata;
+      bit                     err;
+      bit                     done;
+      bit                     aborted;
+      int                     extra = 0;
+      int                     bad = 0;
+      int                     cce_count;
+      string                  detail = "";
+      longint unsigned        start_at;
+      longint unsigned        first_at;
+      longint unsigned        loaded_at;
+      longint unsigned        read_at                                                          [$];
+      word_list_t             read_value;
+
+      for (int i = 0; i < LLRS_PER_BEAT * beats; i++) job.llr.push_back(env.rng.range(-32, 31));
+      cce_count = job.cce_count();
+      clear_loaded();
+      env.apb.write(REG_IRQ_STATUS, 32'h7);
+
+      // First beat released on a known edge, reads from two cycles before it
+      env.source.pause_before = 0;
+      env.source.resume_at    = '1;
+      fork
+        env.source.send(job.llr, aborted);
+      join_none
+      while (!env.source.paused) @(posedge env.vif.clk);
+      start_at = env.vif.cycle + 6;
+      env.source.resume_at = start_at;
+      fork
+        count_stalls();
+      join_none
+      wait_for_access(start_at - 1 + longint'(phase));
+      while (extra < 4) begin
+        env.apb.transfer(1'b0, REG_STATUS, '0, 4'b0000, rdata, err, done);
+        check(done && !err, {what, ": STATUS read without pslverr"}, 1'b1);
+        read_at.push_back(env.vif.cycle - 1);
+        read_value.push_back(rdata);
+        if (!env.source.active) extra++;
+      end
+      watching = 1'b0;
+      env.source.pause_before = -1;
+      first_at = env.source.first_edge;
+      loaded_at = env.source.last_edge;
+      check(!aborted && env.source.taken == beats && stalls == 0 && first_at == start_at + 1,
+            $sformatf(
+            "%s: %0d beats taken from edge %0d without a stall (%0d stalls)",
+            what,
+            env.source.taken,
+            first_at,
+            stalls
+            ), 1'b1);
+
+      // The first beat is seen from edge first_at and TLAST from loaded_at.
+      // RECEIVING may follow the first beat one cycle late. LOADED may not,
+      // because a DISCARD in the TLAST cycle has no effect and one in the
+      // next cycle drops the CORESET.
+      foreach (read_at[n]) begin
+        longint unsigned at = read_at[n];
+        logic [31:0] value = read_value[n];
+        bit loaded = at >= loaded_at;
+        bit ok = value[STATUS_LOADED] == loaded && !value[STATUS_BUSY] && queue_count_of(
+            value
+        ) == 0 && cce_count_of(
+            value
+        ) == (loaded ? cce_count : 0);
+        if (at < first_at || loaded) ok = ok && !value[STATUS_RECEIVING];
+        else if (at > first_at) ok = ok && value[STATUS_RECEIVING];
+        if (beats == 1 && at == loaded_at) hit("STATUS read in the cycle after a one-beat stream");
+        if (beats > 1 && at == first_at) hit("STATUS read in the cycle after a first beat");
+        if (beats > 1 && at + 1 == loaded_at) hit("STATUS read in the last cycle before LOADED");
+        if (at == loaded_at) hit("STATUS read in the first cycle of LOADED");
+        if (!ok && bad == 0)
+          detail = $sformatf(
+              ", first: %08h in cycle %0d, first beat seen from %0d, TLAST from %0d",
+              value,
+              at,
+              first_at,
+              loaded_at
+          );
+        if (!ok) bad++;
+      end
+      check(bad == 0, $sformatf(
+            "%s: %0d STATUS reads show RECEIVING, LOADED and CCE_COUNT %0d in step with the beats%s",
+            what,
+            read_at.size(),
+            cce_count,
+            detail
+            ));
+      check(!env.vif.s_axis_tready, {what, ": s_axis_tready low once the stream is loaded"});
     endtask
 
     // ------------------------------------------------------------------------

@@ -114,5 +114,6 @@ TOP_TESTS := \
 	top/irq_cross.1 \
 	top/job_boundary.1 \
 	top/shared_key.1 \
+	top/stream_status.1 \
 	top_l2/job_boundary.1 \
 	top_l2/shared_key.1
