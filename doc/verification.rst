@@ -194,11 +194,35 @@ below.
 |                          | a prefix of the model's record, then a first-cycle APB write and   |
 |                          | stream beat and a job over the new stream                          |
 +--------------------------+--------------------------------------------------------------------+
+| ``irq_cross``            | W1C writes of several causes swept across the cycle in which       |
+|                          | STREAM_ERR or JOB_DONE is set, where the other written causes must |
+|                          | clear and the event's own bit stay set, and an empty job's         |
+|                          | JOB_DONE set in the cycle of a stream's STREAM_ERR with a W1C of   |
+|                          | every cause in that cycle                                          |
++--------------------------+--------------------------------------------------------------------+
+| ``job_boundary``         | counters kept over refused STARTs and idle commands, locked writes |
+|                          | refused from the second cycle of a job, CNT_CYCLES counting every  |
+|                          | busy cycle, and back-to-back reads swept across the end of a job,  |
+|                          | where BUSY, QUEUE_COUNT, JOB_DONE and the final counters must      |
+|                          | change in one cycle                                                |
++--------------------------+--------------------------------------------------------------------+
+| ``stream_status``        | STATUS read back to back on both phases across streams of 1, 2, 3, |
+|                          | 13, 14, 27, 432 and 433 beats, where RECEIVING, LOADED and         |
+|                          | CCE_COUNT must follow the first beat and the TLAST beat, a one-    |
+|                          | beat stream never shows RECEIVING and no beat is stalled           |
++--------------------------+--------------------------------------------------------------------+
+| ``shared_key``           | 48 descriptors of one key over lists with and without the DCI's    |
+|                          | RNTI and a list with no enabled entry, under backpressure, with    |
+|                          | budgets 0 and 1 and a second key, two members at indices 20 and 47 |
+|                          | among invalid descriptors, and PBCH jobs at other list sizes in    |
+|                          | between                                                            |
++--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
 ``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``clean_sizes``,
-``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the
-START of ``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
+``job_boundary``, ``shared_key``, ``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4``
+and ``job_pbch_l1``. There the START of ``job_blind_l4`` (L = 4) must be refused with
+CONFIG_ERR, as the model expects.
 
 4 Assertions
 ============
