@@ -375,14 +375,17 @@ module hfs_result_builder_checker
       result_valid && !in_record_q && (header.status == REC_FOUND)
       |-> (header.pbch ? (header.rnti_entry == '0) : rnti_enable[{header.rnti_list, header.rnti_entry}]));
 
+  // Each of the three points at one cause, so the later ones wait for the
+  // earlier ones to hold.
   a_found_payload_decided :
   assert property (@(posedge clk) disable iff (!rst_n) found_done |-> |lane_decided);
 
   a_found_crc_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) found_done |-> |lane_passes);
+  assert property (@(posedge clk) disable iff (!rst_n) found_done && |lane_decided |-> |lane_passes);
 
   a_found_entry_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n) found_done |-> |(lane_passes & ~lane_lower));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found_done && |lane_passes |-> |(lane_passes & ~lane_lower));
 
 endmodule
 
