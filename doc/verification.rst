@@ -129,10 +129,21 @@ as follows.
 - Live paths after the q-th selection are exactly min(2^q, L) (path checker).
 - Every LLR and partial-sum row is written with a reference count of one, derived from
   the pointer tables (core checker).
-- A FOUND record comes from a path whose mask holds an enabled entry of its list
-  (result builder checker).
+- A FOUND record names an enabled entry of its list (entry 0 for PBCH), and its payload
+  and metric are those of a live lane whose CRC-attached block leaves that entry's RNTI
+  as the CRC24C remainder (zero for PBCH). No lower enabled entry of the list passes
+  for that lane. ``RNTI_ENTRY`` and ``METRIC`` are zero in every other record (result
+  builder checker).
 - Each descriptor yields exactly one record, and the job ends only when all are out
   (scheduler checker).
+
+The result builder checker rebuilds each lane's block from the decided bits, parents
+and live lanes of the core's decide port, and divides it by g(x) itself, so the FOUND
+check does not rely on the path unit's accumulators, masks or payload bits. It reaches
+the decide port and the RNTI values through ``hfs_top``, so it is bound in the
+top-level benches only. It does not check that the winner has the lowest metric among
+the passing lanes, nor that a NOT_FOUND record had no passing lane, and it takes the
+decide port's parents as given. Those are covered by the comparison with the model.
 
 The handshakes (APB, both streams, hypotheses, code tables, channel buffer ownership,
 decisions, outcomes, record commands) and the FIFOs carry their own assertions.

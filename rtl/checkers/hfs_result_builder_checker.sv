@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hfs_result_builder_checker.sv : outcome pairing and record beat assertions
+// hfs_result_builder_checker.sv : outcome pairing, record beats and FOUND checks
 // ----------------------------------------------------------------------------
 
 module hfs_result_builder_checker
