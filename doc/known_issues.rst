@@ -56,13 +56,6 @@ is known to fail.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
-   * - FOUND rule not asserted
-     - No bound checker asserts that a FOUND record comes from a path whose mask holds
-       an enabled entry of the descriptor's list, one of the four invariants of the
-       specification. The result builder checker covers the outcome handshake and the
-       record framing only. The rule is checked at the ports, where every top-level
-       test compares each record with the model and with the truth lines of the
-       stimulus.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
