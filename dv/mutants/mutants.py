@@ -905,7 +905,39 @@ def run_limited(command, folder, limit, log):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             expired = True
-    return expired, time.monotonic() - started
+    return expired, time.monotonic() - started, process.returncode
+
+
+# Causes of a failed build, most telling first. A full disk or a killed
+# compiler sets off a cascade of later errors, so a system error anywhere in
+# the logs is named ahead of the first compiler error.
+CAUSE_PATTERNS = (
+    re.compile(r"No space left on device|Disk quota exceeded|Read-only file system"
+               r"|Cannot allocate memory|out of memory|Too many open files|\bKilled\b"),
+    re.compile(r"^%(Error|Fatal)|\b(fatal )?error:|^\w*Error\b"),
+    re.compile(r"^make(\[\d+\])?: \*\*\*"),
+)
+
+
+def failure_cause(logs, status=None):
+    """First system, compiler or make error in the logs, else their last line."""
+    lines = []
+    for log in map(pathlib.Path, logs):
+        if log.is_file():
+            lines += [line.strip() for line in log.read_text(errors="replace").splitlines()
+                      if line.strip()]
+    for pattern in CAUSE_PATTERNS:
+        found = next((line for line in lines if pattern.search(line)), None)
+        if found is not None:
+            break
+    else:
+        found = lines[-1] if lines else "no output"
+    # A system error tends to end a long line of paths, so the end is kept.
+    if len(found) > 160:
+        found = found[:60] + " ... " + found[-95:]
+    if status:
+        found += f" (make exited with {status})"
+    return found
 
 
 def make_variable(folder, name):
@@ -937,13 +969,31 @@ def tree_files():
             if (ROOT / name).is_file() and not name.startswith("build/")]
 
 
-def copy_tree(source, target, names):
+def copy_tree(source, target, names, link=False):
+    """Copy the named files of source into target, or hard-link them."""
     if target.exists():
         shutil.rmtree(target)
     for name in names:
         destination = target / name
         destination.parent.mkdir(parents=True, exist_ok=True)
+        if link:
+            try:
+                os.link(source / name, destination)
+                continue
+            except OSError:
+                pass
         shutil.copy2(source / name, destination)
+
+
+def prune(folder, keep):
+    """Delete every file under folder except those in keep, then empty folders."""
+    keep = {folder / name for name in keep}
+    for path in sorted(folder.rglob("*"), key=lambda path: len(path.parts), reverse=True):
+        if path.is_symlink() or path.is_file():
+            if path not in keep:
+                path.unlink()
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
 
 
 class Slots:
@@ -1030,10 +1080,10 @@ class Runner:
         command = ["make", *self.make_options(), target]
         weight = self.slots.acquire(self.BUILD_WEIGHT, priority)
         try:
-            expired, seconds = run_limited(command, folder, limit, log)
+            expired, seconds, status = run_limited(command, folder, limit, log)
         finally:
             self.slots.release(weight)
-        return expired, seconds
+        return expired, seconds, status
 
     def make_test(self, folder, test, run_limit, log, limit, priority):
         command = ["make", *self.make_options(), f"TESTS={test}",
@@ -1041,25 +1091,53 @@ class Runner:
         # Runs go ahead of builds, because they are short and end a row.
         weight = self.slots.acquire(1, self.RUN_PRIORITY + priority)
         try:
-            expired, seconds = run_limited(command, folder, limit, log)
+            expired, seconds, status = run_limited(command, folder, limit, log)
         finally:
             self.slots.release(weight)
-        return expired, seconds, pathlib.Path(log).read_text(errors="replace")
+        return expired, seconds, status, pathlib.Path(log).read_text(errors="replace")
+
+    def build_cause(self, folder, bench, log, status):
+        return failure_cause([folder / self.build_folder / bench / "build.log", log], status)
+
+    def test_lines(self, folder, test):
+        log = folder / self.build_folder / f"{test}.log"
+        if not log.is_file():
+            return None
+        return [line for line in log.read_text(errors="replace").splitlines()
+                if not line.startswith("- ")]
+
+    def drop_objects(self, folder, bench):
+        # The simulator is all that a run needs, and the dependency files
+        # have been read by then.
+        shutil.rmtree(folder / self.build_folder / bench / "obj", ignore_errors=True)
 
     def bench_baseline(self, folder, bench, tests, priority):
         """Build one bench of the unmutated copy, then time each of its tests."""
         log = folder / f"make.{bench}.build.log"
-        expired, build_seconds = self.make_build(folder, bench, log, 10800, priority)
+        expired, build_seconds, status = self.make_build(folder, bench, log, 10800, priority)
+        built = not expired and self.simulator(folder, bench).is_file()
+        if expired:
+            cause = "build stopped after 10800 s"
+        elif not built:
+            cause = self.build_cause(folder, bench, log, status)
+        self.drop_objects(folder, bench)
         results = {}
         for test in tests:
-            if expired or not self.simulator(folder, bench).is_file():
-                results[test] = (False, build_seconds, 0.0)
+            if not built:
+                results[test] = (False, build_seconds, 0.0, cause)
                 continue
             log = folder / f"make.{test.replace('/', '_')}.log"
-            expired_run, run_seconds, text = self.make_test(folder, test, 7200, log, 10800,
-                                                            priority)
+            expired_run, run_seconds, status, text = self.make_test(folder, test, 7200, log,
+                                                                    10800, priority)
             passed = not expired_run and f"PASS {test}" in text.splitlines()
-            results[test] = (passed, build_seconds, run_seconds)
+            note = ""
+            if expired_run:
+                note = "make stopped after 10800 s"
+            elif not passed:
+                lines = self.test_lines(folder, test)
+                note = failing_line(lines) if lines else failure_cause([log], status)
+            results[test] = (passed, build_seconds, run_seconds, note)
+        self.simulator(folder, bench).unlink(missing_ok=True)
         return results
 
     # One mutant
@@ -1074,6 +1152,10 @@ class Runner:
         indent = original[:len(original) - len(original.lstrip())]
         ending = original[len(original.rstrip("\r\n")):]
         lines[index] = indent + row["new"] + ending
+
+        # The copy's files are links to the snapshot, so the link is broken
+        # before the write, or the fault would land in every copy.
+        path.unlink()
         path.write_text("".join(lines))
 
         # The copy must differ from the snapshot in exactly this line.
@@ -1094,61 +1176,73 @@ class Runner:
                 return True
         return False
 
-    def build_error(self, folder, bench):
-        build_log = folder / self.build_folder / bench / "build.log"
-        text = build_log.read_text(errors="replace") if build_log.is_file() else ""
-        first = next((line for line in text.splitlines()
-                      if re.match(r"%(Error|Warning)", line)), "see make-build.log")
-        return "build error", first.strip()[:100]
-
     def run_row(self, row):
+        # Only the logs that explain the verdict outlive the row. The copy and
+        # its bench take up to a few hundred megabytes each.
         folder = self.build / row["id"]
-        copy_tree(self.tree, folder, self.names)
+        test = row["test"]
+        bench = test.split("/")[0]
+        logs = ("mutant.diff", "make-build.log", "make.log",
+                f"{self.build_folder}/{bench}/build.log", f"{self.build_folder}/{test}.log")
+        copy_tree(self.tree, folder, self.names, link=True)
+        try:
+            return self.judge_row(row, folder, test, bench)
+        finally:
+            prune(folder, logs)
+
+    def judge_row(self, row, folder, test, bench):
         problem = self.apply(row, folder)
         if problem:
             return "stale", problem
-        test = row["test"]
-        bench = test.split("/")[0]
-        passed, build_seconds, run_seconds = self.baseline[test]
+        passed, build_seconds, run_seconds, _ = self.baseline[test]
         run_limit = self.run_limit or max(60, math.ceil(10 * run_seconds))
         build_limit = max(900, math.ceil(4 * build_seconds))
 
         # Build once, then run the one test of the row
-        expired, _ = self.make_build(folder, bench, folder / "make-build.log", build_limit,
-                                     build_seconds)
+        build_log = folder / "make-build.log"
+        expired, _, status = self.make_build(folder, bench, build_log, build_limit,
+                                             build_seconds)
         if expired:
             return "timeout", f"build stopped after {build_limit} s"
         if not self.simulator(folder, bench).is_file():
-            return self.build_error(folder, bench)
+            return "build error", self.build_cause(folder, bench, build_log, status)
+        compiled = self.compiled(folder, row)
+        self.drop_objects(folder, bench)
+
         limit = run_limit + 120
-        expired, _, text = self.make_test(folder, test, run_limit, folder / "make.log", limit,
-                                          run_seconds)
+        expired, _, status, text = self.make_test(folder, test, run_limit, folder / "make.log",
+                                                  limit, run_seconds)
         if expired:
             return "timeout", f"make stopped after {limit} s"
         verdicts = [line for line in text.splitlines()
                     if line.startswith(f"PASS {test}") or line.startswith(f"FAIL {test}")]
         if not verdicts:
-            return "error", "no verdict from make, see make.log"
+            return "error", "no verdict from make: " + failure_cause([folder / "make.log"],
+                                                                      status)
         if verdicts[-1] == f"PASS {test}":
-            if not self.compiled(folder, row):
+            if not compiled:
                 return "not compiled", f"{row['file']} is not a source of the bench"
             return "survived", ""
         if "no binary" in verdicts[-1]:
-            return self.build_error(folder, bench)
-        log = folder / self.build_folder / f"{test}.log"
-        if not log.is_file():
+            return "build error", self.build_cause(folder, bench, build_log, status)
+        lines = self.test_lines(folder, test)
+        if lines is None:
             return "error", "no test log"
-        lines = [line for line in log.read_text(errors="replace").splitlines()
-                 if not line.startswith("- ")]
         last = lines[-1] if lines else ""
         status = re.fullmatch(r"exit status (\d+)", last)
         if status and int(status.group(1)) == 124:
             return "timeout", f"test stopped after {run_limit} s"
         if status and int(status.group(1)) > 128:
             return "crashed", last
-        reason = next((line for line in lines if re.search(
-            r"TEST FAILED|%Error|%Fatal|Assertion failed|watchdog|ERROR", line)), last)
-        return "killed", reason.strip()[:100]
+        return "killed", failing_line(lines)
+
+
+def failing_line(lines):
+    """The line of a test log that tells why the test failed."""
+    last = lines[-1] if lines else ""
+    reason = next((line for line in lines if re.search(
+        r"TEST FAILED|%Error|%Fatal|Assertion failed|watchdog|ERROR", line)), last)
+    return reason.strip()[:100]
 
 
 def start_mutants(runner, pool, future, bench, rows, mutants, results):
@@ -1156,20 +1250,24 @@ def start_mutants(runner, pool, future, bench, rows, mutants, results):
     try:
         runner.baseline.update(future.result())
     except Exception as error:
-        print(f"mutants: baseline of {bench} failed: {type(error).__name__}: {error}")
+        failure = f"{type(error).__name__}: {error}"
+        print(f"mutants: baseline of {bench} failed: {failure}")
+        for row in rows:
+            runner.baseline.setdefault(row["test"], (False, 0, 0, failure))
     for test in sorted({row["test"] for row in rows}):
-        passed, build_seconds, run_seconds = runner.baseline.get(test, (False, 0, 0))
+        passed, build_seconds, run_seconds, note = runner.baseline[test]
         state = "passes" if passed else "FAILS"
         print(f"mutants: baseline {test} {state} (build {build_seconds:.0f} s, "
-              f"run {run_seconds:.0f} s)", flush=True)
+              f"run {run_seconds:.0f} s)" + ("" if passed else f": {note}"), flush=True)
     started = set()
     for row in rows:
-        if runner.baseline.get(row["test"], (False,))[0]:
+        passed, _, _, note = runner.baseline[row["test"]]
+        if passed:
             submitted = pool.submit(runner.run_row, row)
             mutants[submitted] = row
             started.add(submitted)
         else:
-            results[row["id"]] = ("baseline fails", "the unmutated test fails")
+            results[row["id"]] = ("baseline fails", note)
     return started
 
 
@@ -1211,7 +1309,7 @@ def command_run(arguments):
     for row in runnable:
         benches.setdefault(row["test"].split("/")[0], []).append(row)
     base = runner.build / "base"
-    copy_tree(runner.tree, base, runner.names)
+    copy_tree(runner.tree, base, runner.names, link=True)
     print(f"mutants: baseline of {len(benches)} benches in {base}, "
           f"{runner.jobs} slots", flush=True)
     threads = len(benches) + len(runnable)
@@ -1239,8 +1337,11 @@ def command_run(arguments):
                     results[row["id"]] = future.result()
                 except Exception as error:
                     results[row["id"]] = ("error", f"{type(error).__name__}: {error}")
-                print(f"mutants: {row['id']} {results[row['id']][0]}", flush=True)
+                result, note = results[row["id"]]
+                print(f"mutants: {row['id']} {result}" + (f": {note}" if note else ""),
+                      flush=True)
 
+    prune(base, [path.relative_to(base) for path in base.rglob("*.log")])
     report(rows, results, runner.build, problems)
 
 
