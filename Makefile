@@ -439,7 +439,8 @@ $(foreach unit_task,$(FORMAL_TASKS), \
 # Every row of the table is a deliberate bug, applied to its own copy of the
 # tree under $(BUILD)/mutants/<id>/ and run there against its test. A
 # Verilator build compiles two files at a time, so the runner starts at most
-# half of JOBS builds at once.
+# half of JOBS builds at once. A row keeps only its logs once it has a result,
+# because 33 kept builds take about 7.5 GB.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_JOBS  := $(JOBS)

@@ -238,6 +238,11 @@ run against the test named in its row. A build error or a time-out is not counte
 kill. At most two survivors may be waived, each with its reason in the
 table.
 
+A copy keeps only its logs once its row has a result, so the run holds the objects of
+about half as many builds as it has jobs. A build error is reported with the first
+system or compiler error of its logs, which tells a full disk apart from a mutant that
+does not compile.
+
 8 Link level
 ============
 
