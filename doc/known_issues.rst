@@ -125,14 +125,6 @@ is known to fail.
      - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture
        stages add two cycles to each fill.
-   * - ``reset_mid`` at an unlisted seed
-     - At seed 5001 the check that STATUS shows RECEIVING in the middle of a stream
-       fails with STATUS 00000002. The stream that the test draws for that step holds
-       2 LLRs, so it is one beat long and never shows RECEIVING, and it is LOADED
-       before the STATUS read. That is the specified behaviour, so the check, not the
-       design, is at fault. The test draws that stream with no lower limit on its
-       length, and it must draw one that is still arriving when STATUS is read. The
-       listed seeds 1 and 2 pass, as do seeds 5002 to 5121.
    * - ``CNT_CYCLES`` saturation
      - The saturation of ``CNT_CYCLES`` at 2^32-1 is not tested, because a job would
        have to run for 2^32 cycles.

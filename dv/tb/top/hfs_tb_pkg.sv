@@ -2069,7 +2069,12 @@ package hfs_tb_pkg;
 
       // Reset in a half-received stream, with an access and an input beat in
       // the first cycle after it
+      // A one-beat stream never shows RECEIVING, so such a draw is repeated
       job = ordered_job("half-received stream");
+      while (job.beats() < 2) begin
+        job.release_model();
+        job = ordered_job("half-received stream");
+      end
       env.source.gap_percent = 0;
       fork
         env.source.send(job.llr, aborted);
