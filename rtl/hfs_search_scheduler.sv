@@ -121,6 +121,19 @@ module hfs_search_scheduler
     return DESC_IDX_W'(group) * DESC_IDX_W'(GROUP_SIZE) + DESC_IDX_W'(member);
   endfunction
 
+  // First position after pos whose entry is in set, or count when none is.
+  // The scans jump over entries they would only step past, so a queue that
+  // ends in members of earlier hypotheses does not delay the end of the job.
+  function automatic logic [DESC_IDX_W-1:0] next_position(desc_set_t set,
+                                                          logic [DESC_IDX_W-1:0] pos,
+                                                          logic [DESC_IDX_W-1:0] count);
+    desc_set_t ahead;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      ahead[i] = set[i] && (DESC_IDX_W'(i) > pos) && (DESC_IDX_W'(i) < count);
+    end
+    return (ahead == '0) ? count : lowest_member(ahead);
+  endfunction
+
   function automatic desc_t pbch_desc();
     desc_t entry;
     entry.first_cce = '0;
@@ -288,12 +301,14 @@ module hfs_search_scheduler
     pbch_hyp.rnti_set  = RNTI_ENTRIES'(1'b1);
   end
 
-  desc_t issue_entry;
-  key_t  issue_key;
+  desc_t                  issue_entry;
+  key_t                   issue_key;
+  logic  [DESC_IDX_W-1:0] issue_next;
 
   assign issue_entry = desc.entries[issue_pos_q];
   assign issue_key   = '{issue_entry.first_cce, issue_entry.agg_level, issue_entry.payload};
 
+  assign issue_next  = next_position(valid_q & ~issue_covered_q, issue_pos_q, desc.count);
   assign code_still  = code_pending_q && !hyp_code.ready;
   assign rate_still  = rate_pending_q && !hyp_rate.ready;
 
@@ -329,7 +344,7 @@ module hfs_search_scheduler
           issue_members_d = members_of(issue_key, desc.entries, valid_q);
           issue_state_d   = ISSUE_LOAD;
         end else begin
-          issue_pos_d = issue_pos_q + 1'b1;
+          issue_pos_d = issue_next;
         end
       end
       ISSUE_LOAD: begin
@@ -423,9 +438,11 @@ module hfs_search_scheduler
 
   desc_t                          record_entry;
   key_t                           record_key;
+  logic          [DESC_IDX_W-1:0] record_next;
 
   assign record_entry = desc.entries[record_pos_q];
   assign record_key   = '{record_entry.first_cce, record_entry.agg_level, record_entry.payload};
+  assign record_next  = next_position(~(valid_q & record_covered_q), record_pos_q, desc.count);
   assign slot_free    = !cmd_valid_q || record_cmd.ready;
   assign member_index = lowest_member(pending_q);
   assign member_bit   = desc_set_t'(1) << member_index;
@@ -468,7 +485,7 @@ module hfs_search_scheduler
         end else if (record_pos_q >= desc.count) begin
           record_state_d = RECORD_DONE;
         end else if (valid_q[record_pos_q] && record_covered_q[record_pos_q]) begin
-          record_pos_d = record_pos_q + 1'b1;
+          record_pos_d = record_next;
         end else if (valid_q[record_pos_q] && (placed_q < cfg.budget)) begin
           pending_d      = members_of(record_key, desc.entries, valid_q);
           placed_d       = placed_q + 1'b1;
