@@ -117,6 +117,18 @@ Test                      Purpose
                           leaves to after JOB_DONE, with the beats out before it checked as
                           a prefix of the model's record, then a first-cycle APB write and
                           stream beat and a job over the new stream
+``tied_paths``            sets of two or four codewords that agree on every soft bit the
+                          candidate keeps and pass the CRC under different RNTIs, so their
+                          paths end with equal metrics, decoded at every list size with
+                          members through every list, beside all-zero and ternary
+                          candidates, and a PBCH block of two tied MIBs. A FOUND record
+                          must carry a word of its list at metric zero (also at
+                          ``L_MAX`` = 2)
+``cce_edges``             DCIs encoded in the bench that end on the last loaded CCE at both
+                          ends of each level's payload range, with the stream ending inside
+                          the next CCE, descriptors one CCE or one payload bit past the
+                          limits, and output stalls of hundreds of cycles inside records
+                          (also at ``L_MAX`` = 2)
 ========================  =================================================================
 
 4 Assertions

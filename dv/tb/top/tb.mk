@@ -19,6 +19,7 @@ top_SRCS  := \
 	dv/tb/top/hfs_tb_pkg.sv \
 	dv/tb/top/hfs_tb_directed_pkg.sv \
 	dv/tb/top/hfs_tb_corner_pkg.sv \
+	dv/tb/top/hfs_tb_edge_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -99,6 +100,8 @@ TOP_TESTS := \
 	top/overflow_race.1 \
 	top/tlast_start.1 \
 	top/reset_end.1 \
+	top/tied_paths.1 \
+	top/cce_edges.1 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
@@ -109,4 +112,6 @@ TOP_TESTS := \
 	top_l2/pbch_rules.1 \
 	top_l2/access.1 \
 	top_l2/contention.1 \
-	top_l2/clean_sizes.1
+	top_l2/clean_sizes.1 \
+	top_l2/tied_paths.1 \
+	top_l2/cce_edges.1

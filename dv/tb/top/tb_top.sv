@@ -8,6 +8,7 @@ module tb_top;
   import hfs_tb_pkg::*;
   import hfs_tb_directed_pkg::*;
   import hfs_tb_corner_pkg::*;
+  import hfs_tb_edge_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -78,7 +79,7 @@ module tb_top;
   string      job_path = "";
   int         seed = 1;
   tb_env      env;
-  tb_corner   tests;
+  tb_edge     tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));
