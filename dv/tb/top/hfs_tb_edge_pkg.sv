@@ -277,7 +277,7 @@ package hfs_tb_edge_pkg;
       int_list_t base_bits;
       int        base_rnti = int'(env.rng.next() & 'hFFFF);
       int        tries = 0;
-      int        best_tries = words == 2 ? 6 : 15;
+      int        best_tries = words == 2 ? 20 : 60;
       bit        placed = 1'b0;
       item.first   = first;
       item.level   = level;
@@ -615,6 +615,7 @@ package hfs_tb_edge_pkg;
 
       foreach (counts[k]) if (counts[k] >= top_level) fits.push_back(counts[k]);
       count = fits[env.rng.range(0, fits.size()-1)];
+      if (n % 10 == 4) count = CCE_DEPTH;
       extra = count == CCE_DEPTH ? 0 : env.rng.range(0, 100);
       job.list_size = env.rng.range(1, env.l_max);
       job.budget    = QUEUE_DEPTH;
