@@ -129,6 +129,10 @@ Test                      Purpose
                           the next CCE, descriptors one CCE or one payload bit past the
                           limits, and output stalls of hundreds of cycles inside records
                           (also at ``L_MAX`` = 2)
+``tail_members``          queues whose last 0, 1, 8 or 46 entries are further members of
+                          the first hypothesis, behind an INVALID record or an early-stopped
+                          decode, so the job's last record leaves before the scan passes
+                          them, with the end of the job held to 8 cycles after that record
 ========================  =================================================================
 
 4 Assertions

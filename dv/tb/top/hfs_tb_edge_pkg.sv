@@ -111,9 +111,10 @@ package hfs_tb_edge_pkg;
     task automatic run(string name, string job_path);
       env.apply_pins();
       case (name)
-        "tied_paths", "cce_edges": begin
+        "tied_paths", "cce_edges", "tail_members": begin
           watch_tlast();
           if (name == "tied_paths") test_tied_paths();
+          else if (name == "tail_members") test_tail_members();
           else test_cce_edges();
           tlast_watch = 1'b0;
           check(tlast_errors == 0, $sformatf(
@@ -568,6 +569,58 @@ package hfs_tb_edge_pkg;
               )
               ));
       end
+      job.release_model();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // tail_members
+    // ------------------------------------------------------------------------
+
+    // The last queue entries are further members of the first hypothesis,
+    // so their records leave with its first member and the scan passes them
+    // with no record of their own. The job's last record is a short one
+    // ahead of them (an INVALID descriptor or a noise decode that stops
+    // early), and the job must still end within 8 cycles of it.
+    task automatic test_tail_members();
+      tb_job base = library_job("blind_lN");
+      int    tails[4] = '{0, 1, 8, QUEUE_DEPTH - 2};
+      if (base == null) return;
+      base.release_model();
+      env.sink.ready_percent = 100;
+      env.source.gap_percent = 0;
+      for (int kind = 0; kind < 2; kind++) foreach (tails[t]) tail_job(base, kind, tails[t]);
+      expect_hit("INVALID record ahead of 46 trailing members");
+      expect_hit("early-stopped record ahead of 46 trailing members");
+    endtask
+
+    task automatic tail_job(tb_job base, int kind, int tail);
+      string kinds[2] = '{"INVALID", "early-stopped"};
+      int    words[$] = '{desc_word(0, 1, 23, 0)};
+      tb_job job;
+      int    j;
+
+      // Level 3 is invalid, CCE 31 holds noise of small magnitude
+      words.push_back(kind == 0 ? desc_word(31, 3, 12, 0) : desc_word(31, 1, 12, 0));
+      repeat (tail) words.push_back(desc_word(0, 1, 23, 0));
+      job = compose(
+          $sformatf(
+              "%s record ahead of %0d trailing members", kinds[kind], tail
+          ),
+          base,
+          words,
+          1,
+          QUEUE_DEPTH
+      );
+      for (int i = LLRS_PER_CCE * (CCE_DEPTH - 1); i < CORESET_LLRS; i++)
+        job.llr[i] = env.rng.range(-2, 2);
+      env.run_job(job, ORDER_BEFORE);
+      expect_records(job.name, scan_records(job, job.budget));
+
+      // The second descriptor's record is the last one
+      j = env.sink.data.size() - 1;
+      if (tail == QUEUE_DEPTH - 2 && j >= env.sink_mark && env.sink.data[j][5:0] == 6'd1
+          && env.sink.data[j][7:6] == (kind == 0 ? 2'd3 : 2'd1))
+        hit($sformatf("%s record ahead of %0d trailing members", kinds[kind], tail));
       job.release_model();
     endtask
 

@@ -102,6 +102,7 @@ TOP_TESTS := \
 	top/reset_end.1 \
 	top/tied_paths.1 \
 	top/cce_edges.1 \
+	top/tail_members.1 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
