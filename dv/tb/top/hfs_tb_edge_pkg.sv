@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// hfs_tb_edge_pkg.sv : tied-path and last-CCE decode tests
+// hfs_tb_edge_pkg.sv : tied-path, last-CCE and job-end tests
 // ----------------------------------------------------------------------------
 
 package hfs_tb_edge_pkg;
@@ -74,7 +74,7 @@ package hfs_tb_edge_pkg;
   endfunction
 
   // ==========================================================================
-  // Tied paths and last-CCE tests
+  // Tied paths, last CCEs and trailing members
   // ==========================================================================
 
   localparam int COSET_WORDS = 4;
