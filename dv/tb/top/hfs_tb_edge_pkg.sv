@@ -268,54 +268,62 @@ package hfs_tb_edge_pkg;
 
     // A set of words at a candidate, with its RNTIs placed in the lists
     // given for each word. The flips are taken lightest first, and the
-    // first choice whose words all survive a decode at the largest list
-    // size in the model is kept.
-    function tb_coset place_coset(tb_job job, int first, int level, int payload, bit pbch,
+    // first choice whose words all survive a decode in the model is kept,
+    // at the job's list size or, below the word count, at the largest. A
+    // payload size that gives no such choice is drawn again.
+    function tb_coset place_coset(tb_job job, int first, int level, int low, int high, bit pbch,
                                   int words, int word_lists[COSET_WORDS][$]);
-      tb_coset   item = new();
-      int        e = pbch ? PBCH_E : LLRS_PER_CCE * level;
-      int_list_t flips = light_flips(payload, e, pbch);
-      int_list_t base_bits;
-      int        base_rnti = int'(env.rng.next() & 'hFFFF);
-      int        tries = 0;
-      int        best_tries = words == 2 ? 20 : 60;
-      bit        placed = 1'b0;
-      item.first   = first;
-      item.level   = level;
-      item.payload = payload;
-      item.pbch    = pbch;
-      item.words   = words;
-      for (int i = 0; i < payload; i++) base_bits.push_back(env.rng.range(0, 1));
-      check(flips.size() >= 2, $sformatf(
-            "%s: %0d usable flips for A %0d at level %0d", job.name, flips.size(), payload, level),
-            1'b1);
+      tb_coset item = new();
+      int      e = pbch ? PBCH_E : LLRS_PER_CCE * level;
+      int      probe_size = job.list_size >= words ? job.list_size : env.l_max;
+      int      best_tries = words == 2 ? 20 : 30;
+      bit      placed = 1'b0;
+      item.first = first;
+      item.level = level;
+      item.pbch  = pbch;
+      item.words = words;
 
-      for (int a = 0; a < flips.size() && !placed; a++) begin
-        for (int b = words == 2 ? a : a + 1; b < flips.size() && !placed; b++) begin
-          tb_job     probe;
-          int        tied;
-          int_list_t none;
-          if (words == 2 && b != a) break;
-          item.flip[0] = flips[a];
-          item.flip[1] = flips[b];
-          fill_coset(item, base_bits, base_rnti);
-          if (!pbch && !distinct_rntis(job, item)) continue;
-          write_coset(job, item);
-          if (tries == best_tries) begin
-            placed = 1'b1;
-            break;
+      for (int draw = 0; draw < 4 && !placed; draw++) begin
+        int_list_t flips;
+        int_list_t base_bits;
+        int        base_rnti = int'(env.rng.next() & 'hFFFF);
+        int        tries = 0;
+        item.payload = env.rng.range(low, high);
+        flips = light_flips(item.payload, e, pbch);
+        for (int i = 0; i < item.payload; i++) base_bits.push_back(env.rng.range(0, 1));
+        check(flips.size() >= 2, $sformatf(
+              "%s: %0d usable flips for A %0d at level %0d",
+              job.name,
+              flips.size(),
+              item.payload,
+              level
+              ), 1'b1);
+
+        for (int a = 0; a < flips.size() && !placed && tries < best_tries; a++) begin
+          for (
+              int b = words == 2 ? a : a + 1; b < flips.size() && !placed && tries < best_tries; b++
+          ) begin
+            tb_job     probe;
+            int        tied;
+            int_list_t none;
+            if (words == 2 && b != a) break;
+            item.flip[0] = flips[a];
+            item.flip[1] = flips[b];
+            fill_coset(item, base_bits, base_rnti);
+            if (!pbch && !distinct_rntis(job, item)) continue;
+            write_coset(job, item);
+            tries++;
+            probe = compose("coset probe", job, none, probe_size, 48);
+            probe.mode = pbch ? 1 : 0;
+            foreach (probe.rnti[entry]) probe.rnti[entry] = 0;
+            for (int w = 0; w < words; w++) begin
+              item.entry[w] = w;
+              probe.rnti[w] = item.rnti[w] | 'h10000;
+            end
+            probe.build_model();
+            if (model_words(probe, item, probe_size, 0, tied) == words) placed = 1'b1;
+            probe.release_model();
           end
-          tries++;
-          probe = compose("coset probe", job, none, env.l_max, 48);
-          probe.mode = pbch ? 1 : 0;
-          foreach (probe.rnti[entry]) probe.rnti[entry] = 0;
-          for (int w = 0; w < words; w++) begin
-            item.entry[w] = w;
-            probe.rnti[w] = item.rnti[w] | 'h10000;
-          end
-          probe.build_model();
-          if (model_words(probe, item, env.l_max, 0, tied) == words) placed = 1'b1;
-          probe.release_model();
         end
       end
 
@@ -330,15 +338,18 @@ package hfs_tb_edge_pkg;
         end
       end
       info($sformatf(
-           "%s: %0d words at CCE %0d level %0d A %0d, flips %0d and %0d, %0d soft bits erased",
+           "%s: %0d words at CCE %0d level %0d A %0d, flips %0d and %0d, %0d soft bits erased%s",
            job.name,
            words,
            first,
            level,
-           payload,
+           item.payload,
            item.flip[0],
            item.flip[1],
-           item.erased
+           item.erased,
+           placed ? $sformatf(
+               ", all survive at L = %0d in the model", probe_size
+           ) : ""
            ));
       return item;
     endfunction
@@ -372,25 +383,21 @@ package hfs_tb_edge_pkg;
 
       // Four words at level 8, one in each list
       foreach (word_lists[w]) word_lists[w] = '{w};
-      cosets.push_back(place_coset(job, 0, 8, env.rng.range(A_MIN, A_MAX), 1'b0, 4, word_lists));
+      cosets.push_back(place_coset(job, 0, 8, A_MIN, A_MAX, 1'b0, 4, word_lists));
 
       // Two words at level 4, both in list 0 and each in one more list
       word_lists[0] = '{0, 1};
       word_lists[1] = '{2, 0};
-      cosets.push_back(
-          place_coset(
-          job, 8, 4, env.rng.chance(50) ? A_MAX : env.rng.range(A_MIN, A_MAX), 1'b0, 2, word_lists
-          ));
+      cosets.push_back(place_coset(
+                       job, 8, 4, env.rng.chance(50) ? A_MAX : A_MIN, A_MAX, 1'b0, 2, word_lists));
 
       // Two words at level 2 and at level 1
       word_lists[0] = '{3};
       word_lists[1] = '{1};
-      cosets.push_back(place_coset(
-                       job, 12, 2, env.rng.range(A_MIN, top_payload(2)), 1'b0, 2, word_lists));
+      cosets.push_back(place_coset(job, 12, 2, A_MIN, top_payload(2), 1'b0, 2, word_lists));
       word_lists[0] = '{2};
       word_lists[1] = '{0, 3};
-      cosets.push_back(place_coset(
-                       job, 14, 1, env.rng.range(A_MIN, top_payload(1)), 1'b0, 2, word_lists));
+      cosets.push_back(place_coset(job, 14, 1, A_MIN, top_payload(1), 1'b0, 2, word_lists));
 
       // Soft bits -1, 0 and +1 on CCE 15, zero from CCE 16 on
       for (int k = 0; k < LLRS_PER_CCE; k++) job.llr[LLRS_PER_CCE*15+k] = env.rng.range(-1, 1);
@@ -543,7 +550,7 @@ package hfs_tb_edge_pkg;
       for (int i = 0; i < LLRS_PER_CCE * env.rng.range(PBCH_CCES, CCE_DEPTH); i++)
         job.llr.push_back(env.rng.range(-32, 31));
       foreach (word_lists[w]) word_lists[w].delete();
-      item = place_coset(job, 0, PBCH_CCES, PBCH_A, 1'b1, 2, word_lists);
+      item = place_coset(job, 0, PBCH_CCES, PBCH_A, PBCH_A, 1'b1, 2, word_lists);
 
       job.build_model();
       reached = model_words(job, item, list_size, 1, tied);
