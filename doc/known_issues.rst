@@ -27,8 +27,8 @@ The items below are known and not yet closed. Each has its reason. The top-level
        level-3 descriptor and 46 more copies of the first. The records equal the model,
        and JOB_DONE is set 45 cycles after the INVALID record's beat is taken. With 8
        copies it is 7 cycles, and behind an early-stopped noise decode at CCE 31 with
-       46 copies it is 17. ``tied_paths`` at seed 5060 met the same rule at 9 cycles
-       with two trailing members.
+       46 copies it is 17. Other seeds of ``tied_paths``, whose shuffled queues end in
+       members now and then, have met the same rule at 9 and 11 cycles.
    * - Layout not complete
      - ``make pnr`` lays the block out in six pieces of at most 40,000 cells (README
        section 6). The control, result, decode-core and code-constructor pieces are
