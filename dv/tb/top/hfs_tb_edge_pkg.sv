@@ -100,9 +100,10 @@ package hfs_tb_edge_pkg;
 
   class tb_edge extends tb_corner;
     coset_list_t cosets;
-    int          desc_coset[           $];
-    int          desc_list [           $];
-    bit          used_entry[RNTI_ENTRIES];
+    int          desc_coset  [           $];
+    int          desc_list   [           $];
+    bit          used_entry  [RNTI_ENTRIES];
+    bit          stall_armed;
 
     function new(tb_env environment);
       super.new(environment);
@@ -777,13 +778,31 @@ package hfs_tb_edge_pkg;
       env.sink.holdoff_percent = 3;
       env.sink.holdoff_min     = 100;
       env.sink.holdoff_max     = 1500;
+      stall_armed              = n % 4 == 0;
+      fork
+        stall_in_record();
+      join_none
       env.run_job(job, order_e'(env.rng.range(0, 2)));
+      stall_armed              = 1'b0;
       env.sink.holdoff_percent = 0;
       env.sink.ready_percent   = 100;
       expect_records(job.name, scan_records(job, job.budget));
       clean_truth(job);
       edge_points(job, count);
       job.release_model();
+    endtask
+
+    // Holds the output for 300 cycles after the first beat taken inside a
+    // record, once per armed job
+    task automatic stall_in_record();
+      while (stall_armed) begin
+        @(posedge env.vif.clk);
+        if (env.vif.rst_n && env.vif.m_axis_tvalid && env.vif.m_axis_tready
+            && !env.vif.m_axis_tlast) begin
+          env.sink.hold_until = env.vif.cycle + 300;
+          stall_armed = 1'b0;
+        end
+      end
     endtask
 
     // Corners of the records just checked
