@@ -217,12 +217,29 @@ below.
 |                          | among invalid descriptors, and PBCH jobs at other list sizes in    |
 |                          | between                                                            |
 +--------------------------+--------------------------------------------------------------------+
+| ``tied_paths``           | sets of two or four codewords that agree on every soft bit the     |
+|                          | candidate keeps and pass the CRC under different RNTIs, so their   |
+|                          | paths end with equal metrics, decoded at every list size with      |
+|                          | members through every list, beside all-zero and ternary            |
+|                          | candidates, and a PBCH block of two tied MIBs. A FOUND record must |
+|                          | carry a word of its list at metric zero                            |
++--------------------------+--------------------------------------------------------------------+
+| ``cce_edges``            | DCIs encoded in the bench that end on the last loaded CCE at both  |
+|                          | ends of each level's payload range, with the stream ending inside  |
+|                          | the next CCE, descriptors one CCE or one payload bit past the      |
+|                          | limits, and output stalls of hundreds of cycles inside records     |
++--------------------------+--------------------------------------------------------------------+
+| ``tail_members``         | queues whose last 0, 1, 8 or 46 entries are further members of the |
+|                          | first hypothesis, behind an INVALID record or an early-stopped     |
+|                          | decode, so the job's last record leaves before the scan passes     |
+|                          | them, with the end of the job held to 8 cycles after that record   |
++--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
 ``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``clean_sizes``,
-``job_boundary``, ``shared_key``, ``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4``
-and ``job_pbch_l1``. There the START of ``job_blind_l4`` (L = 4) must be refused with
-CONFIG_ERR, as the model expects.
+``job_boundary``, ``shared_key``, ``tied_paths``, ``cce_edges``, ``job_blind_l1``,
+``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the START of
+``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
 
 4 Assertions
 ============

@@ -20,6 +20,7 @@ top_SRCS  := \
 	dv/tb/top/hfs_tb_directed_pkg.sv \
 	dv/tb/top/hfs_tb_corner_pkg.sv \
 	dv/tb/top/hfs_tb_control_pkg.sv \
+	dv/tb/top/hfs_tb_edge_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -100,6 +101,9 @@ TOP_TESTS := \
 	top/overflow_race.1 \
 	top/tlast_start.1 \
 	top/reset_end.1 \
+	top/tied_paths.1 \
+	top/cce_edges.1 \
+	top/tail_members.1 \
 	top_l2/regs.1 \
 	top_l2/job_blind_l1.1 \
 	top_l2/job_blind_l4.1 \
@@ -116,4 +120,6 @@ TOP_TESTS := \
 	top/shared_key.1 \
 	top/stream_status.1 \
 	top_l2/job_boundary.1 \
-	top_l2/shared_key.1
+	top_l2/shared_key.1 \
+	top_l2/tied_paths.1 \
+	top_l2/cce_edges.1

@@ -9,6 +9,7 @@ module tb_top;
   import hfs_tb_directed_pkg::*;
   import hfs_tb_corner_pkg::*;
   import hfs_tb_control_pkg::*;
+  import hfs_tb_edge_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -79,7 +80,7 @@ module tb_top;
   string      job_path = "";
   int         seed = 1;
   tb_env      env;
-  tb_control  tests;
+  tb_edge     tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));
