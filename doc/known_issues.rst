@@ -9,8 +9,8 @@ Heifer-SCL known issues
 1 Open items
 ============
 
-The items below are known and not yet closed. Each has its reason. The top-level test
-``tail_members`` fails, as its row below says.
+The items below are known and not yet closed. Each has its reason. No test of the suite
+is known to fail.
 
 .. list-table::
    :header-rows: 1
@@ -18,17 +18,6 @@ The items below are known and not yet closed. Each has its reason. The top-level
 
    * - Item
      - Reason
-   * - Late job end behind trailing members
-     - Interface specification section 6.1 ends a job within 8 cycles of the acceptance
-       of its last record beat. When the last queue entries are further members of an
-       earlier hypothesis, whose records have already left, JOB_DONE comes about one
-       cycle per such entry after the last record instead. ``tail_members`` (seed 1,
-       ``blind_lN`` CORESET, L = 1) queues (CCE 0, level 1, A = 23, list 0), an INVALID
-       level-3 descriptor and 46 more copies of the first. The records equal the model,
-       and JOB_DONE is set 45 cycles after the INVALID record's beat is taken. With 8
-       copies it is 7 cycles, and behind an early-stopped noise decode at CCE 31 with
-       46 copies it is 17. Other seeds of ``tied_paths``, whose shuffled queues end in
-       members now and then, have met the same rule at 9 and 11 cycles.
    * - Layout not complete
      - ``make pnr`` lays the block out in six pieces of at most 40,000 cells (README
        section 6). The control, result, decode-core and code-constructor pieces are
