@@ -5,11 +5,10 @@
 interface hfs_chan_if;
   import hfs_pkg::*;
 
-  // Writer: up to four groups of four LLRs, each to its own row and quarter
-  logic [CHAN_GROUPS-1:0]                                 we;
-  logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0]                 wrow;
-  logic [CHAN_GROUPS-1:0][1:0]                            wquarter;
-  logic [CHAN_GROUPS-1:0][QUAD_LLRS-1:0][LLR_W-1:0]       wdata;
+  // Writer: one quad of four LLRs per column, each column on its own row
+  logic [CHAN_COLUMNS-1:0]                                we;
+  logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0]                wrow;
+  logic [CHAN_COLUMNS-1:0][QUAD_LLRS-1:0][LLR_W-1:0]      wdata;
   logic                                                   fill_done;
 
   // Ownership: set by fill_done, cleared by release
@@ -26,7 +25,6 @@ interface hfs_chan_if;
   modport writer(
       output we,
       output wrow,
-      output wquarter,
       output wdata,
       output fill_done,
       input full
@@ -35,7 +33,6 @@ interface hfs_chan_if;
   modport buffer(
       input we,
       input wrow,
-      input wquarter,
       input wdata,
       input fill_done,
       output full,

@@ -104,6 +104,7 @@ package hfs_pkg;
   localparam int CHAN_ROWS = N_MAX / ROW_LLRS;
   localparam int CHAN_ROW_W = 5;
   localparam int CHAN_GROUPS = 4;
+  localparam int CHAN_COLUMNS = ROW_LLRS / QUAD_LLRS;
 
   // ==========================================================================
   // Register map

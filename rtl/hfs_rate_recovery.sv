@@ -64,6 +64,27 @@ module hfs_rate_recovery
     else saturate = llr_t'(total);
   endfunction
 
+  // Channel row and column of quad `quad` of output group `step_group`. The
+  // group counts 16 positions of the sub-block interleaved sequence, so a
+  // punctured candidate's offset is already in it.
+  typedef struct packed {
+    logic [CHAN_ROW_W-1:0] row;
+    logic [1:0]            column;
+  } place_t;
+
+  function automatic place_t quad_place(logic [GROUP_W-1:0] step_group, logic [SHIFT_W-1:0] shift,
+                                        logic [1:0] quad);
+    logic [N_LOG2_MAX-1:0] position;
+    logic [N_LOG2_MAX-1:0] in_block;
+    logic [           4:0] block;
+    position          = {step_group, quad, 2'b00};
+    block             = 5'(position >> shift);
+    in_block          = position & ((N_LOG2_MAX'(1) << shift) - 1'b1);
+    position          = (N_LOG2_MAX'(SUBBLOCK_PATTERN[block[4:3]][block[2:0]]) << shift) | in_block;
+    quad_place.row    = position[N_LOG2_MAX-1:4];
+    quad_place.column = position[3:2];
+  endfunction
+
   // ==========================================================================
   // Hypothesis intake and code size
   // ==========================================================================
@@ -168,9 +189,11 @@ module hfs_rate_recovery
   // Rate-matching mode
   // ==========================================================================
 
-  offset_t mother_len;
+  offset_t               mother_len;
+  logic    [SHIFT_W-1:0] block_shift;
 
-  assign mother_len = offset_t'(1) <<< n_log2;
+  assign mother_len  = offset_t'(1) <<< n_log2;
+  assign block_shift = SHIFT_W'(n_log2 - N_LOG2_W'(N_LOG2_MIN));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,28 +227,57 @@ module hfs_rate_recovery
   // written once. k_start is the soft-bit index of lane 0 of the step, and
   // lanes outside 0 to E-1 take the fill value. A step moves into the fetch
   // register whenever that register is empty, reads nothing or is granted.
+  //
+  // At N = 128 and 256 two quads of a step can fall in one channel column.
+  // Such a step is marked double and written over two cycles, and the fetch
+  // register stays empty for one cycle after it leaves, so the write stage
+  // gets its second cycle however long the grant took.
 
-  logic    [   GROUP_W-1:0] group;
-  offset_t                  k_group;
-  offset_t                  k_start;
-  logic    [CCE_QUAD_W-1:0] address;
-  logic                     first_copy;
+  logic    [    GROUP_W-1:0] group;
+  offset_t                   k_group;
+  offset_t                   k_start;
+  logic    [ CCE_QUAD_W-1:0] address;
+  logic                      first_copy;
 
-  offset_t                  room;
-  offset_t                  next_k_group;
-  offset_t                  next_read_k;
-  logic    [    SPAN_W-1:0] lane_low;
-  logic    [    SPAN_W-1:0] lane_high;
-  logic                     step_read;
-  logic                     copy_last;
-  logic                     group_last;
-  logic                     fetch_free;
-  logic                     advance;
+  offset_t                   room;
+  offset_t                   next_k_group;
+  offset_t                   next_read_k;
+  logic    [     SPAN_W-1:0] lane_low;
+  logic    [     SPAN_W-1:0] lane_high;
+  logic                      step_read;
+  logic                      copy_last;
+  logic                      group_last;
+  logic                      fetch_free;
+  logic                      fetch_gap;
+  logic                      advance;
+  logic                      step_double;
+
+  // The step needs only the columns of its quads
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_t  [CHAN_GROUPS-1:0] step_place;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                      fetch_valid;
+  logic                      fetch_double;
 
   assign step_valid = (state == ST_FILL);
   assign fill_start = (state == ST_WAIT) && !chan.full;
   assign fetch_free = !rd.re || rd.grant;
-  assign advance    = step_valid && fetch_free;
+  assign fetch_gap  = fetch_valid && fetch_double;
+  assign advance    = step_valid && fetch_free && !fetch_gap;
+
+  // Two quads of the step in one column
+  always_comb begin
+    for (int quad = 0; quad < CHAN_GROUPS; quad++) begin
+      step_place[quad] = quad_place(group, block_shift, 2'(quad));
+    end
+    step_double = 1'b0;
+    for (int first = 0; first < CHAN_GROUPS; first++) begin
+      for (int second = first + 1; second < CHAN_GROUPS; second++) begin
+        if (step_place[first].column == step_place[second].column) step_double = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     // Lanes lane_low to lane_high-1 carry soft bits
@@ -280,7 +332,6 @@ module hfs_rate_recovery
   // and the step generator wait for a grant, because the data of a granted
   // read lasts one cycle and the stages behind never stall.
 
-  logic                  fetch_valid;
   logic                  fetch_read;
   logic [CCE_QUAD_W-1:0] fetch_quad;
   logic                  fetch_first;
@@ -292,25 +343,27 @@ module hfs_rate_recovery
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      fetch_read  <= 1'b0;
-      fetch_quad  <= '0;
-      fetch_first <= 1'b0;
-      fetch_last  <= 1'b0;
-      fetch_final <= 1'b0;
-      fetch_group <= '0;
-      fetch_low   <= '0;
-      fetch_high  <= '0;
+      fetch_valid  <= 1'b0;
+      fetch_read   <= 1'b0;
+      fetch_quad   <= '0;
+      fetch_first  <= 1'b0;
+      fetch_last   <= 1'b0;
+      fetch_final  <= 1'b0;
+      fetch_double <= 1'b0;
+      fetch_group  <= '0;
+      fetch_low    <= '0;
+      fetch_high   <= '0;
     end else if (fetch_free) begin
-      fetch_valid <= step_valid;
-      fetch_read  <= step_valid && step_read;
-      fetch_quad  <= address;
-      fetch_first <= first_copy;
-      fetch_last  <= copy_last;
-      fetch_final <= group_last;
-      fetch_group <= group;
-      fetch_low   <= step_read ? lane_low : SPAN_W'(ROW_LLRS);
-      fetch_high  <= lane_high;
+      fetch_valid  <= advance;
+      fetch_read   <= advance && step_read;
+      fetch_quad   <= address;
+      fetch_first  <= first_copy;
+      fetch_last   <= copy_last;
+      fetch_final  <= group_last;
+      fetch_double <= step_double;
+      fetch_group  <= group;
+      fetch_low    <= step_read ? lane_low : SPAN_W'(ROW_LLRS);
+      fetch_high   <= lane_high;
     end
   end
 
@@ -328,6 +381,7 @@ module hfs_rate_recovery
   logic                              read_first;
   logic                              read_last;
   logic                              read_final;
+  logic                              read_double;
   logic [ GROUP_W-1:0]               read_group;
   logic [  SPAN_W-1:0]               read_low;
   logic [  SPAN_W-1:0]               read_high;
@@ -347,17 +401,19 @@ module hfs_rate_recovery
     if (!rst_n) begin
       read_first <= 1'b0;
       read_last  <= 1'b0;
-      read_final <= 1'b0;
-      read_group <= '0;
-      read_low   <= '0;
-      read_high  <= '0;
+      read_final  <= 1'b0;
+      read_double <= 1'b0;
+      read_group  <= '0;
+      read_low    <= '0;
+      read_high   <= '0;
     end else begin
-      read_first <= fetch_first;
-      read_last  <= fetch_last;
-      read_final <= fetch_final;
-      read_group <= fetch_group;
-      read_low   <= fetch_low;
-      read_high  <= fetch_high;
+      read_first  <= fetch_first;
+      read_last   <= fetch_last;
+      read_final  <= fetch_final;
+      read_double <= fetch_double;
+      read_group  <= fetch_group;
+      read_low    <= fetch_low;
+      read_high   <= fetch_high;
     end
   end
 
@@ -377,6 +433,7 @@ module hfs_rate_recovery
   logic                select_first;
   logic                select_last;
   logic                select_final;
+  logic                select_double;
   logic [ GROUP_W-1:0] select_group;
   logic [  SPAN_W-1:0] select_low;
   logic [  SPAN_W-1:0] select_high;
@@ -395,17 +452,19 @@ module hfs_rate_recovery
     if (!rst_n) begin
       select_first <= 1'b0;
       select_last  <= 1'b0;
-      select_final <= 1'b0;
-      select_group <= '0;
-      select_low   <= '0;
-      select_high  <= '0;
+      select_final  <= 1'b0;
+      select_double <= 1'b0;
+      select_group  <= '0;
+      select_low    <= '0;
+      select_high   <= '0;
     end else if (read_valid) begin
-      select_first <= read_first;
-      select_last  <= read_last;
-      select_final <= read_final;
-      select_group <= read_group;
-      select_low   <= read_low;
-      select_high  <= read_high;
+      select_first  <= read_first;
+      select_last   <= read_last;
+      select_final  <= read_final;
+      select_double <= read_double;
+      select_group  <= read_group;
+      select_low    <= read_low;
+      select_high   <= read_high;
     end
   end
 
@@ -426,25 +485,25 @@ module hfs_rate_recovery
   // Sub-block interleaver
   // ==========================================================================
   // Quad g of group t holds y[16t+4g .. 16t+4g+3], which stays inside one
-  // sub-block for every N of 128 and above.
+  // sub-block for every N of 128 and above. A quad whose column an earlier
+  // quad of the step already takes is late and goes in the second cycle.
 
-  logic [    SHIFT_W-1:0]                 block_shift;
-  logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0] row_of_group;
-  logic [CHAN_GROUPS-1:0][           1:0] quarter_of_group;
-
-  assign block_shift = SHIFT_W'(n_log2 - N_LOG2_W'(N_LOG2_MIN));
+  logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0] row_of_quad;
+  logic [CHAN_GROUPS-1:0][           1:0] column_of_quad;
+  logic [CHAN_GROUPS-1:0]                 late_of_quad;
 
   always_comb begin
     for (int quad = 0; quad < CHAN_GROUPS; quad++) begin
-      logic [N_LOG2_MAX-1:0] position;
-      logic [N_LOG2_MAX-1:0] in_block;
-      logic [           4:0] block;
-      position = {select_group, 2'(quad), 2'b00};
-      block = 5'(position >> block_shift);
-      in_block = position & ((N_LOG2_MAX'(1) << block_shift) - 1'b1);
-      position = (N_LOG2_MAX'(SUBBLOCK_PATTERN[block[4:3]][block[2:0]]) << block_shift) | in_block;
-      row_of_group[quad] = position[N_LOG2_MAX-1:4];
-      quarter_of_group[quad] = position[3:2];
+      place_t place;
+      place                = quad_place(select_group, block_shift, 2'(quad));
+      row_of_quad[quad]    = place.row;
+      column_of_quad[quad] = place.column;
+    end
+    for (int quad = 0; quad < CHAN_GROUPS; quad++) begin
+      late_of_quad[quad] = 1'b0;
+      for (int earlier = 0; earlier < quad; earlier++) begin
+        if (column_of_quad[earlier] == column_of_quad[quad]) late_of_quad[quad] = 1'b1;
+      end
     end
   end
 
@@ -456,37 +515,46 @@ module hfs_rate_recovery
   logic                                   write_first;
   logic                                   write_last;
   logic                                   write_final;
+  logic                                   write_double;
+  logic                                   write_second;
+  logic                                   write_now;
   llr_t [   ROW_LLRS-1:0]                 write_value;
   logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0] write_row;
-  logic [CHAN_GROUPS-1:0][           1:0] write_quarter;
+  logic [CHAN_GROUPS-1:0][           1:0] write_column;
+  logic [CHAN_GROUPS-1:0]                 write_late;
   llr_t [   ROW_LLRS-1:0]                 sum;
   llr_t [   ROW_LLRS-1:0]                 sum_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_valid <= 1'b0;
+      write_valid  <= 1'b0;
+      write_second <= 1'b0;
     end else begin
-      write_valid <= select_valid;
+      write_valid  <= select_valid;
+      write_second <= write_valid && write_last && write_double;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_first <= 1'b0;
-      write_last  <= 1'b0;
-      write_final <= 1'b0;
+      write_first  <= 1'b0;
+      write_last   <= 1'b0;
+      write_final  <= 1'b0;
+      write_double <= 1'b0;
     end else if (select_valid) begin
-      write_first <= select_first;
-      write_last  <= select_last;
-      write_final <= select_final;
+      write_first  <= select_first;
+      write_last   <= select_last;
+      write_final  <= select_final;
+      write_double <= select_double;
     end
   end
 
   always_ff @(posedge clk) begin
     if (select_valid) begin
-      write_value   <= lane_value;
-      write_row     <= row_of_group;
-      write_quarter <= quarter_of_group;
+      write_value  <= lane_value;
+      write_row    <= row_of_quad;
+      write_column <= column_of_quad;
+      write_late   <= late_of_quad;
     end
   end
 
@@ -507,10 +575,26 @@ module hfs_rate_recovery
     end
   end
 
-  assign chan.we        = {CHAN_GROUPS{write_valid & write_last}};
-  assign chan.wrow      = write_row;
-  assign chan.wquarter  = write_quarter;
-  assign chan.wdata     = sum_next;
-  assign chan.fill_done = write_valid & write_last & write_final;
+  // Quad crossbar
+  // A double step has no copies to combine, so sum_next still holds its
+  // values in the second cycle.
+  assign write_now = (write_valid && write_last) || write_second;
+
+  always_comb begin
+    for (int column = 0; column < CHAN_COLUMNS; column++) begin
+      chan.we[column]    = 1'b0;
+      chan.wrow[column]  = '0;
+      chan.wdata[column] = '0;
+      for (int quad = 0; quad < CHAN_GROUPS; quad++) begin
+        if (write_column[quad] == 2'(column) && write_late[quad] == write_second) begin
+          chan.we[column]    = write_now;
+          chan.wrow[column]  = write_row[quad];
+          chan.wdata[column] = sum_next[quad*QUAD_LLRS+:QUAD_LLRS];
+        end
+      end
+    end
+  end
+
+  assign chan.fill_done = write_final && ((write_valid && write_last && !write_double) || write_second);
 
 endmodule

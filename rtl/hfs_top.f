@@ -20,6 +20,7 @@ rtl/hfs_decide_if.sv
 // Memory wrappers
 rtl/hfs_flop_array.sv
 rtl/hfs_rf_1r1w.sv
+rtl/hfs_flop_1w2r.sv
 // Control
 rtl/hfs_regs.sv
 rtl/hfs_desc_queue.sv

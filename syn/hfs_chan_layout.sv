@@ -9,11 +9,10 @@ module hfs_chan_layout
     input logic rst_n,
 
     // Writes from rate recovery
-    input logic [CHAN_GROUPS-1:0]                            chan_we,
-    input logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
-    input logic [CHAN_GROUPS-1:0][           1:0]            chan_wquarter,
-    input logic [CHAN_GROUPS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
-    input logic                                              chan_fill_done,
+    input logic [CHAN_COLUMNS-1:0]                            chan_we,
+    input logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
+    input logic [CHAN_COLUMNS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
+    input logic                                               chan_fill_done,
 
     // Ownership
     output logic chan_full,
@@ -35,7 +34,6 @@ module hfs_chan_layout
 
   assign chan.we          = chan_we;
   assign chan.wrow        = chan_wrow;
-  assign chan.wquarter    = chan_wquarter;
   assign chan.wdata       = chan_wdata;
   assign chan.fill_done   = chan_fill_done;
   assign chan_full        = chan.full;

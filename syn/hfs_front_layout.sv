@@ -31,12 +31,11 @@ module hfs_front_layout
     input  hyp_t hyp,
 
     // Channel LLR writes to the channel buffer
-    output logic [CHAN_GROUPS-1:0]                            chan_we,
-    output logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
-    output logic [CHAN_GROUPS-1:0][           1:0]            chan_wquarter,
-    output logic [CHAN_GROUPS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
-    output logic                                              chan_fill_done,
-    input  logic                                              chan_full,
+    output logic [CHAN_COLUMNS-1:0]                            chan_we,
+    output logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
+    output logic [CHAN_COLUMNS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
+    output logic                                               chan_fill_done,
+    input  logic                                               chan_full,
 
     // LLR banks of the decode core
     input  logic                                                        bank_re,
@@ -72,7 +71,6 @@ module hfs_front_layout
 
   assign chan_we          = chan.we;
   assign chan_wrow        = chan.wrow;
-  assign chan_wquarter    = chan.wquarter;
   assign chan_wdata       = chan.wdata;
   assign chan_fill_done   = chan.fill_done;
   assign chan.full        = chan_full;

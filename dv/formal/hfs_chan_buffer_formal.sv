@@ -5,19 +5,18 @@
 module hfs_chan_buffer_formal
   import hfs_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic [CHAN_GROUPS-1:0]                            we,
-    input logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0]            wrow,
-    input logic [CHAN_GROUPS-1:0][           1:0]            wquarter,
-    input logic [CHAN_GROUPS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] wdata,
-    input logic                                              fill_done,
-    input logic                                              re,
-    input logic [ CHAN_ROW_W-1:0]                            raddr_a,
-    input logic [ CHAN_ROW_W-1:0]                            raddr_b,
-    input logic                                              release_buf,
-    input logic [ CHAN_ROW_W-1:0]                            watched_row,
-    input logic [            1:0]                            watched_quarter
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic [CHAN_COLUMNS-1:0]                            we,
+    input logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0]            wrow,
+    input logic [CHAN_COLUMNS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] wdata,
+    input logic                                               fill_done,
+    input logic                                               re,
+    input logic [  CHAN_ROW_W-1:0]                            raddr_a,
+    input logic [  CHAN_ROW_W-1:0]                            raddr_b,
+    input logic                                               release_buf,
+    input logic [  CHAN_ROW_W-1:0]                            watched_row,
+    input logic [             1:0]                            watched_quarter
 );
 
   localparam int QUAD_W = QUAD_LLRS * LLR_W;
@@ -30,7 +29,6 @@ module hfs_chan_buffer_formal
 
   assign chan.we          = we;
   assign chan.wrow        = wrow;
-  assign chan.wquarter    = wquarter;
   assign chan.wdata       = wdata;
   assign chan.fill_done   = fill_done;
   assign chan.re          = re;
@@ -65,17 +63,9 @@ module hfs_chan_buffer_formal
   // ==========================================================================
   // Writer and reader rules
   // ==========================================================================
-  // Rate recovery writes only while the buffer is free, with four distinct
-  // cells a cycle, and the decode core reads only while it is full. The
+  // Rate recovery writes only while the buffer is free, at most one row per
+  // column a cycle, and the decode core reads only while it is full. The
   // watched cell is chosen freely and then held.
-
-  logic [CHAN_GROUPS-1:0][CHAN_ROW_W+1:0] write_cell;
-
-  always_comb begin
-    for (int group = 0; group < CHAN_GROUPS; group++) begin
-      write_cell[group] = {wrow[group], wquarter[group]};
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (started_q) begin
@@ -92,13 +82,6 @@ module hfs_chan_buffer_formal
       assume (!re);
       assume (!release_buf);
     end
-    for (int first = 0; first < CHAN_GROUPS; first++) begin
-      for (int second = first + 1; second < CHAN_GROUPS; second++) begin
-        if (we[first] && we[second]) begin
-          assume (write_cell[first] != write_cell[second]);
-        end
-      end
-    end
   end
 
   // ==========================================================================
@@ -110,16 +93,8 @@ module hfs_chan_buffer_formal
   logic              watched_hit;
   logic [QUAD_W-1:0] watched_wdata;
 
-  always_comb begin
-    watched_hit   = 1'b0;
-    watched_wdata = '0;
-    for (int group = 0; group < CHAN_GROUPS; group++) begin
-      if (we[group] && (write_cell[group] == {watched_row, watched_quarter})) begin
-        watched_hit   = 1'b1;
-        watched_wdata = wdata[group];
-      end
-    end
-  end
+  assign watched_hit   = we[watched_quarter] && (wrow[watched_quarter] == watched_row);
+  assign watched_wdata = wdata[watched_quarter];
 
   // Storage has no reset, so a cell counts only once it has been written.
   always_ff @(posedge clk) begin
@@ -139,6 +114,11 @@ module hfs_chan_buffer_formal
 
   logic [QUAD_W-1:0] read_quad_a;
   logic [QUAD_W-1:0] read_quad_b;
+  logic [QUAD_W-1:0] stored_quad [CHAN_COLUMNS];
+
+  for (genvar column = 0; column < CHAN_COLUMNS; column++) begin : g_stored
+    assign stored_quad[column] = u_dut.g_column[column].u_column.storage[watched_row];
+  end
 
   assign read_quad_a = chan.rdata_a[watched_quarter*QUAD_LLRS+:QUAD_LLRS];
   assign read_quad_b = chan.rdata_b[watched_quarter*QUAD_LLRS+:QUAD_LLRS];
@@ -168,7 +148,7 @@ module hfs_chan_buffer_formal
 
       // The watched cell holds its reference value, which induction needs
       if (rst_n && watched_written_q) begin
-        assert (u_dut.storage[watched_row][watched_quarter] == watched_data_q);
+        assert (stored_quad[watched_quarter] == watched_data_q);
       end
     end
   end

@@ -48,6 +48,12 @@ module hfs_cover_checker
     input logic                   core_re,
     input logic                   chan_full,
 
+    // Two-cycle channel writes in rate recovery
+    input logic                    rate_second_write,
+    input logic                    rate_double_wait,
+    input rm_mode_e                rate_mode,
+    input logic     [N_LOG2_W-1:0] rate_n_log2,
+
     // Hypothesis issue
     input logic                   hyp_valid,
     input logic                   hyp_ready,
@@ -392,6 +398,29 @@ module hfs_cover_checker
       store_grant && (32'(store_raddr) >= STORE_ROWS - 2));
 
   // ==========================================================================
+  // Channel columns
+  // ==========================================================================
+
+  c_double_write_n128_puncturing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rate_second_write && (rate_n_log2 == N_LOG2_W'(7)) && (rate_mode == RM_PUNCTURING));
+
+  c_double_write_n128_shortening :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rate_second_write && (rate_n_log2 == N_LOG2_W'(7)) && (rate_mode == RM_SHORTENING));
+
+  c_double_write_n256_puncturing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rate_second_write && (rate_n_log2 == N_LOG2_W'(8)) && (rate_mode == RM_PUNCTURING));
+
+  c_double_write_n256_shortening :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rate_second_write && (rate_n_log2 == N_LOG2_W'(8)) && (rate_mode == RM_SHORTENING));
+
+  c_double_step_read_denied :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_double_wait);
+
+  // ==========================================================================
   // Decode core
   // ==========================================================================
 
@@ -429,61 +458,66 @@ endmodule
 bind hfs_top hfs_cover_checker #(
     .L_MAX(L_MAX)
 ) u_cover_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .paddr          (paddr),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .pwdata         (pwdata),
-    .pstrb          (pstrb),
-    .pslverr        (pslverr),
-    .m_axis_tdata   (m_axis_tdata),
-    .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .m_axis_tlast   (m_axis_tlast),
-    .busy           (cfg.busy),
-    .budget         (cfg.budget),
-    .job_done       (cfg.job_done),
-    .loaded         (stream.loaded),
-    .hold           (stream.hold),
-    .stream_error   (stream.stream_error),
-    .discard        (stream.discard),
-    .queue_count    (desc.count),
-    .s_axis_tvalid  (s_axis_tvalid),
-    .s_axis_tready  (s_axis_tready),
-    .s_axis_tlast   (s_axis_tlast),
-    .store_we       (store.we),
-    .store_re       (store.re),
-    .store_grant    (store.grant),
-    .store_raddr    (store.raddr),
-    .core_re        (bank.re),
-    .chan_full      (chan.full),
-    .hyp_valid      (hyp_code.valid),
-    .hyp_ready      (hyp_code.ready),
-    .hyp_pbch       (hyp_code.hyp.pbch),
-    .hyp_agg_level  (hyp_code.hyp.agg_level),
-    .hyp_list_size  (hyp_code.hyp.list_size),
-    .code_valid     (code.valid),
-    .code_done      (code.done),
-    .code_e_len     (code.hyp.e_len),
-    .code_k_len     (code.hyp.k_len),
-    .code_n_log2    (code.n_log2),
-    .record_valid   (record_cmd.valid),
-    .record_ready   (record_cmd.ready),
-    .record_kind    (record_cmd.cmd.kind),
-    .outcome_valid  (outcome.valid),
-    .outcome_ready  (outcome.ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pslverr(pslverr),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .busy(cfg.busy),
+    .budget(cfg.budget),
+    .job_done(cfg.job_done),
+    .loaded(stream.loaded),
+    .hold(stream.hold),
+    .stream_error(stream.stream_error),
+    .discard(stream.discard),
+    .queue_count(desc.count),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tlast(s_axis_tlast),
+    .store_we(store.we),
+    .store_re(store.re),
+    .store_grant(store.grant),
+    .store_raddr(store.raddr),
+    .core_re(bank.re),
+    .chan_full(chan.full),
+    .rate_second_write(u_rate_recovery.write_second),
+    .rate_double_wait (u_rate_recovery.fetch_valid && u_rate_recovery.fetch_double
+        && cce_rd.re && !cce_rd.grant),
+    .rate_mode(u_rate_recovery.mode),
+    .rate_n_log2(u_rate_recovery.n_log2),
+    .hyp_valid(hyp_code.valid),
+    .hyp_ready(hyp_code.ready),
+    .hyp_pbch(hyp_code.hyp.pbch),
+    .hyp_agg_level(hyp_code.hyp.agg_level),
+    .hyp_list_size(hyp_code.hyp.list_size),
+    .code_valid(code.valid),
+    .code_done(code.done),
+    .code_e_len(code.hyp.e_len),
+    .code_k_len(code.hyp.k_len),
+    .code_n_log2(code.n_log2),
+    .record_valid(record_cmd.valid),
+    .record_ready(record_cmd.ready),
+    .record_kind(record_cmd.cmd.kind),
+    .outcome_valid(outcome.valid),
+    .outcome_ready(outcome.ready),
     .outcome_stopped(outcome.stopped),
-    .outcome_live   (outcome.live),
-    .decide_valid   (u_scl_core.decide.valid),
-    .decide_ready   (u_scl_core.decide.ready),
-    .decide_op      (u_scl_core.decide.op),
-    .prune_select   (u_scl_core.u_path_unit.u_path_prune.select),
+    .outcome_live(outcome.live),
+    .decide_valid(u_scl_core.decide.valid),
+    .decide_ready(u_scl_core.decide.ready),
+    .decide_op(u_scl_core.decide.op),
+    .prune_select(u_scl_core.u_path_unit.u_path_prune.select),
     .prune_fork_step(u_scl_core.u_path_unit.u_path_prune.fork_step),
-    .prune_llr      (u_scl_core.u_path_unit.u_path_prune.llr),
-    .prune_live     (u_scl_core.u_path_unit.u_path_prune.live),
-    .prune_metric   (u_scl_core.u_path_unit.u_path_prune.metric),
-    .prune_commit   (u_scl_core.u_path_unit.u_path_prune.commit),
-    .prune_kept     (u_scl_core.u_path_unit.u_path_prune.kept)
+    .prune_llr(u_scl_core.u_path_unit.u_path_prune.llr),
+    .prune_live(u_scl_core.u_path_unit.u_path_prune.live),
+    .prune_metric(u_scl_core.u_path_unit.u_path_prune.metric),
+    .prune_commit(u_scl_core.u_path_unit.u_path_prune.commit),
+    .prune_kept(u_scl_core.u_path_unit.u_path_prune.kept)
 );

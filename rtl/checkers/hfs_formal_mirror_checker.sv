@@ -61,18 +61,17 @@ module hfs_formal_mirror_checker
     input logic                                 core_re,
 
     // Channel buffer
-    input logic [CHAN_GROUPS-1:0]                            chan_we,
-    input logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
-    input logic [CHAN_GROUPS-1:0][           1:0]            chan_wquarter,
-    input logic [CHAN_GROUPS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
-    input logic                                              chan_fill_done,
-    input logic                                              chan_full,
-    input logic                                              chan_re,
-    input logic [ CHAN_ROW_W-1:0]                            chan_raddr_a,
-    input logic [ CHAN_ROW_W-1:0]                            chan_raddr_b,
-    input logic [   ROW_LLRS-1:0][     LLR_W-1:0]            chan_rdata_a,
-    input logic [   ROW_LLRS-1:0][     LLR_W-1:0]            chan_rdata_b,
-    input logic                                              chan_release,
+    input logic [CHAN_COLUMNS-1:0]                            chan_we,
+    input logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0]            chan_wrow,
+    input logic [CHAN_COLUMNS-1:0][ QUAD_LLRS-1:0][LLR_W-1:0] chan_wdata,
+    input logic                                               chan_fill_done,
+    input logic                                               chan_full,
+    input logic                                               chan_re,
+    input logic [  CHAN_ROW_W-1:0]                            chan_raddr_a,
+    input logic [  CHAN_ROW_W-1:0]                            chan_raddr_b,
+    input logic [    ROW_LLRS-1:0][     LLR_W-1:0]            chan_rdata_a,
+    input logic [    ROW_LLRS-1:0][     LLR_W-1:0]            chan_rdata_b,
+    input logic                                               chan_release,
 
     // Search scheduler
     input logic                      code_valid,
@@ -439,18 +438,18 @@ module hfs_formal_mirror_checker
     if (!rst_n) begin
       cell_valid_q <= '0;
     end else begin
-      for (int group = 0; group < CHAN_GROUPS; group++) begin
-        if (chan_we[group]) begin
-          cell_valid_q[{chan_wrow[group], chan_wquarter[group]}] <= 1'b1;
+      for (int column = 0; column < CHAN_COLUMNS; column++) begin
+        if (chan_we[column]) begin
+          cell_valid_q[{chan_wrow[column], 2'(column)}] <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int group = 0; group < CHAN_GROUPS; group++) begin
-      if (chan_we[group]) begin
-        cell_shadow_q[{chan_wrow[group], chan_wquarter[group]}] <= chan_wdata[group];
+    for (int column = 0; column < CHAN_COLUMNS; column++) begin
+      if (chan_we[column]) begin
+        cell_shadow_q[{chan_wrow[column], 2'(column)}] <= chan_wdata[column];
       end
     end
     chan_re_q      <= rst_n && chan_re;
@@ -715,7 +714,6 @@ bind hfs_top hfs_formal_mirror_checker #(
     .core_re         (bank.re),
     .chan_we         (chan.we),
     .chan_wrow       (chan.wrow),
-    .chan_wquarter   (chan.wquarter),
     .chan_wdata      (chan.wdata),
     .chan_fill_done  (chan.fill_done),
     .chan_full       (chan.full),

@@ -43,13 +43,12 @@ module hfs_front_checker
     input hyp_t hyp,
 
     // Channel buffer
-    input logic [CHAN_GROUPS-1:0]                 chan_we,
-    input logic [CHAN_GROUPS-1:0][CHAN_ROW_W-1:0] chan_wrow,
-    input logic [CHAN_GROUPS-1:0][           1:0] chan_wquarter,
-    input logic                                   chan_fill_done,
-    input logic                                   chan_full,
-    input logic                                   chan_re,
-    input logic                                   chan_release
+    input logic [CHAN_COLUMNS-1:0]                 chan_we,
+    input logic [CHAN_COLUMNS-1:0][CHAN_ROW_W-1:0] chan_wrow,
+    input logic                                    chan_fill_done,
+    input logic                                    chan_full,
+    input logic                                    chan_re,
+    input logic                                    chan_release
 );
 
   localparam int CELLS = N_MAX / QUAD_LLRS;
@@ -216,18 +215,15 @@ module hfs_front_checker
   // and nothing above N, so at fill_done the written cells are a prefix of
   // 32, 64 or 128 cells.
 
-  logic        [CELLS-1:0] written;
-  logic        [CELLS-1:0] cells_now;
-  logic        [CELLS-1:0] written_next;
-  int unsigned             writes_now;
+  logic [CELLS-1:0] written;
+  logic [CELLS-1:0] cells_now;
+  logic [CELLS-1:0] written_next;
 
   always_comb begin
-    cells_now  = '0;
-    writes_now = 0;
-    for (int group = 0; group < CHAN_GROUPS; group++) begin
-      if (chan_we[group]) begin
-        cells_now[{chan_wrow[group], chan_wquarter[group]}] = 1'b1;
-        writes_now++;
+    cells_now = '0;
+    for (int column = 0; column < CHAN_COLUMNS; column++) begin
+      if (chan_we[column]) begin
+        cells_now[{chan_wrow[column], 2'(column)}] = 1'b1;
       end
     end
     written_next = written | cells_now;
@@ -240,9 +236,6 @@ module hfs_front_checker
       written <= written_next;
     end
   end
-
-  a_write_cells_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(cells_now) == writes_now);
 
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) (written & cells_now) == '0);
@@ -285,7 +278,6 @@ bind hfs_top hfs_front_checker u_front_checker (
     .hyp           (hyp_rate.hyp),
     .chan_we       (chan.we),
     .chan_wrow     (chan.wrow),
-    .chan_wquarter (chan.wquarter),
     .chan_fill_done(chan.fill_done),
     .chan_full     (chan.full),
     .chan_re       (chan.re),

@@ -17,11 +17,13 @@ rate_SRCS   = \
 	$(MACRO_MODEL) \
 	rtl/hfs_flop_array.sv \
 	rtl/hfs_rf_1r1w.sv \
+	rtl/hfs_flop_1w2r.sv \
 	rtl/hfs_bank_array.sv \
 	rtl/hfs_cce_buffer.sv \
 	rtl/hfs_rate_recovery.sv \
 	rtl/hfs_chan_buffer.sv \
 	rtl/checkers/hfs_front_checker.sv \
+	rtl/checkers/hfs_rate_checker.sv \
 	rtl/checkers/hfs_bank_checker.sv \
 	$(MODEL_DPI_PKG) \
 	dv/tb/rate/tb_rate.sv

@@ -122,7 +122,6 @@ module tb_rate;
       .hyp           (hyp_rate.hyp),
       .chan_we       (chan.we),
       .chan_wrow     (chan.wrow),
-      .chan_wquarter (chan.wquarter),
       .chan_fill_done(chan.fill_done),
       .chan_full     (chan.full),
       .chan_re       (chan.re),
