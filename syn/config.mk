@@ -22,12 +22,17 @@ export L_MAX     ?= 8
 # L_MAX = 2, so its piece is laid out at that size. Its lanes are copies of
 # one another, and the paths that cross lanes (path selection and the
 # partial-sum network) are wider at L_MAX = 8 than in this piece.
+#
+# The front piece is laid out at L_MAX = 2 as well. Its bank ports carry the
+# decode core's LLR rows, 384 bits a lane, and at L_MAX = 8 their 3,400 pins
+# on the die edge overflowed global routing. The bank array keeps all 48
+# macros at every L_MAX, so only the lane ports shrink.
 
 # piece            top module            parameters
 PIECE.top        = hfs_top               L_MAX $(L_MAX)
 PIECE.control    = hfs_control_layout    L_MAX 8
 PIECE.result     = hfs_result_layout     L_MAX 8
-PIECE.front      = hfs_front_layout      L_MAX 8
+PIECE.front      = hfs_front_layout      L_MAX 2
 PIECE.chan       = hfs_chan_layout
 PIECE.core       = hfs_core_layout       L_MAX 2
 PIECE.code       = hfs_code_layout
@@ -100,4 +105,14 @@ ifeq ($(HFS_PIECE),chan)
   export PLACE_DENSITY                      = 0.40
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
+# The front piece is sized for its 48 macros rather than its cells. The
+# macro placer packs them halo to halo, and with the common halo it left a
+# channel of about 1 um that the power grid could not strap (PDN-0179). A
+# wider halo keeps every channel open for the straps and for the bank wires
+# that cross the macro rows, and the lower utilization makes room for it.
+ifeq ($(HFS_PIECE),front)
+  export CORE_UTILIZATION = 25
+  export MACRO_PLACE_HALO = 4 4
 endif
