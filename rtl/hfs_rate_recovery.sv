@@ -399,8 +399,8 @@ module hfs_rate_recovery
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_first <= 1'b0;
-      read_last  <= 1'b0;
+      read_first  <= 1'b0;
+      read_last   <= 1'b0;
       read_final  <= 1'b0;
       read_double <= 1'b0;
       read_group  <= '0;
@@ -450,8 +450,8 @@ module hfs_rate_recovery
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      select_first <= 1'b0;
-      select_last  <= 1'b0;
+      select_first  <= 1'b0;
+      select_last   <= 1'b0;
       select_final  <= 1'b0;
       select_double <= 1'b0;
       select_group  <= '0;
