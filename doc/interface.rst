@@ -71,6 +71,17 @@ register kept for one more cycle, because the macro returns the old row in both 
 The core announces its macro reads one cycle ahead from a register of the sequencer, so
 the read-port owner is also selected by a flop.
 
+The N channel LLRs of a hypothesis are held in flops, in four columns of 32 rows by 32
+bits. Column c holds LLRs 4c to 4c+3 of every 16-LLR row, so lambda[x] is placed in row
+floor(x/16) of column floor(x/4) mod 4, and each column takes one write a cycle. Rate
+recovery writes y_m for m = 16t to 16t+15 (section 11.8, punctured and shortened
+positions included) as step t of four quads, and quad q goes to the column of
+lambda[J(16t + 4q)]. A step whose quads lie in four different columns is written in one
+cycle. A step in which two quads share a column is written over two cycles, and the
+next step is delayed by one cycle. This applies to all 8 steps at N = 128, to 12 of the
+16 steps at N = 256 and to none at N = 512. The records do not depend on the column
+layout.
+
 2 Ports and parameters
 ======================
 
