@@ -13,9 +13,18 @@ The architecture was reviewed before design work by reviewers who were given onl
 requirements and the architecture, and a second time by reading the architecture
 against the requirements. The move of the CORESET store into the LLR macros was reviewed
 the same way against the requirements, the architecture and the specification (DR-9 to
-DR-11). That
-review recounted the macro bits, the rows, the read-port contention and the
-rate-recovery time and found no budget broken.
+DR-11). That review recounted the macro bits, the rows, the read-port contention and
+the rate-recovery time and found no budget broken.
+
+The channel buffer was then split into four columns with one write port each (the
+architecture, section 5), because a flop array taking four writes on any row and quarter
+did not pass detailed routing. The split was reviewed against the requirements and the
+architecture (DR-12 and DR-13). That review recomputed the mother code length of each
+level (N = 128 at level 1, 256 at level 2, 512 at level 4 and above and for PBCH), the
+column of every quad at every puncturing offset, the top-stage reads, the release of the
+buffer, reset in mid-fill and the cycle budgets, and found that all of them hold. At
+most two quads of a step share a column, and repetition occurs only at N = 512, where
+the four quads of a step lie in four columns.
 
 Each finding below was shown with a failing case. The table gives the fix taken into
 the specification and the test or run that covers it. Section numbers in the table are
@@ -160,3 +169,38 @@ those of the specification.
        it, with a second bypass, and announces its macro reads from a sequencer flop
        (section 1.1).
      - Setup slack and the end points of the worst paths in ``make synth``.
+   * - DR-12
+     - An N = 512 decode releases the channel buffer and then reads the macros for about
+       15 cycles. The next hypothesis is level 1 with shortening (A = 40, N = 128), and
+       its first step has quads in columns 0, 1, 2 and 0, so it needs two write cycles.
+       The free cycle that the step generator left behind the step passes while the
+       step waits for its store grant. The next step is granted one cycle later and
+       captured over the pending quad, so channel LLRs 16 to 19 are wrong or that
+       step's quads are lost.
+     - High
+     - The two-cycle mark is made when the step is built and travels with it. The
+       fetch register stays empty for the cycle after a marked step leaves it, granted
+       or reading nothing, so the second write cycle never meets the next step
+       (section 1.1).
+     - Top-level test ``chan_columns`` in ``top`` and ``top_l2`` (level-1 and level-2
+       candidates with shortening and with puncturing right behind an N = 512 decode),
+       rate test ``small_codes`` with random store-read refusals, the rate-checker
+       assertions ``a_gap_after_double``, ``a_no_capture_while_pending`` and
+       ``a_second_write_alone``, the front-checker assertions ``a_write_once`` and
+       ``a_fill_complete``, and the cover point ``c_double_step_read_denied``.
+   * - DR-13
+     - The architecture took the columns of a step from N and the step number. With
+       puncturing, soft bit 0 lands on y_{N-E}, so at N = 128 (E = 108) soft bits 0 to
+       15 fall in sub-blocks 5 to 8 (columns 1, 2, 3 and 0), and with shortening in
+       sub-blocks 0 to 3 (columns 0, 1, 2 and 0). A schedule keyed on the step number
+       alone is wrong in one of the two modes and writes two quads into one column in
+       one cycle, losing one of them.
+     - Low
+     - Steps are counted over the positions of y, puncturing offset included, and each
+       quad takes its column from its own position (section 1.1).
+     - Top-level test ``chan_columns`` with puncturing at N = 128 (A up to 23) and
+       N = 256 (A up to 70) as well as shortening, rate test ``small_codes`` over every
+       A at levels 1 and 2, the rate-checker assertions ``a_double_mark_matches``,
+       ``a_double_has_one_copy`` and ``a_double_small_codes``, and the cover points
+       ``c_double_write_n128_puncturing``, ``c_double_write_n128_shortening``,
+       ``c_double_write_n256_puncturing`` and ``c_double_write_n256_shortening``.
