@@ -92,6 +92,10 @@ The unit benches run the tests below, named as in the test list of the Makefile.
 |                         | random candidates and random core reads and writes, with the next  |
 |                         | stream offered during a job                                        |
 +-------------------------+--------------------------------------------------------------------+
+| ``rate/small_codes``    | every payload size A at levels 1 and 2, with shortening and        |
+|                         | puncturing, under random core reads that deny store grants, so     |
+|                         | steps written over two cycles wait for their grant                 |
++-------------------------+--------------------------------------------------------------------+
 | ``rate/reset``          | reset in mid-stream, in mid-fill and with the channel buffer full, |
 |                         | each followed by a beat in the first cycle after reset             |
 +-------------------------+--------------------------------------------------------------------+
@@ -163,6 +167,10 @@ below.
 |                          | starting inside a store row, decoded right behind N = 512          |
 |                          | hypotheses, so their rate recovery meets the core's macro reads,   |
 |                          | with the output always ready and under backpressure                |
++--------------------------+--------------------------------------------------------------------+
+| ``chan_columns``         | level-1 and level-2 candidates with shortening and with puncturing |
+|                          | decoded right behind an N = 512 decode, so their two-cycle         |
+|                          | channel-buffer steps wait on the core's macro reads                |
 +--------------------------+--------------------------------------------------------------------+
 | ``stream_edges``         | streams of 1, 27, 81, 189, 405, 431, 432 and 433 beats and a       |
 |                          | stream after DISCARD, each followed by a job over its last whole   |
@@ -236,10 +244,10 @@ below.
 +--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
-``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``clean_sizes``,
-``job_boundary``, ``shared_key``, ``tied_paths``, ``cce_edges``, ``job_blind_l1``,
-``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the START of
-``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
+``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``chan_columns``,
+``clean_sizes``, ``job_boundary``, ``shared_key``, ``tied_paths``, ``cce_edges``,
+``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the
+START of ``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
 
 4 Assertions
 ============
@@ -288,6 +296,22 @@ checkers).
   one, no remap falls between the two, and the second bypass is taken exactly when a
   read issued in the write cycle hits the written row.
 
+The channel buffer and the steps of rate recovery that are written over two cycles
+(double steps) carry the following assertions (front and rate checkers). The rate
+checker is bound in the rate and top-level benches.
+
+- Every quad of the channel buffer, named by row and column, is written at most once
+  per fill, and at ``fill_done`` the written quads are those of positions 0 to 127, 255
+  or 511 (``a_write_once``, ``a_fill_complete``).
+- A step is marked double exactly when one of its quads shares a column with an
+  earlier quad of the step (``a_double_mark_matches``), only at N = 128 and 256
+  (``a_double_small_codes``), and only when it combines no repeated copies
+  (``a_double_has_one_copy``).
+- The fetch register is empty in the cycle after a double step leaves it
+  (``a_gap_after_double``). No step reaches the write registers while the second half
+  of a double step is pending (``a_no_capture_while_pending``), and the second write
+  cycle has the write stage to itself (``a_second_write_alone``).
+
 5 Coverage
 ==========
 
@@ -299,14 +323,17 @@ branches together. Each exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The target fails below 90 percent or when a cover point
 is missed.
 
-The 42 cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
+The 47 cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
 and PBCH decoded, list sizes 1, 2, 3, 4 and 8, puncturing, shortening, repetition and
 repetition beyond 3N, each record status, a shared hypothesis, the budget reached, the
 output held (also inside a record), a refused push and refused STARTs, stream overflow,
 DISCARD, W1C meeting an event, reset in a job, early stop with one and with several
 paths, rate-1 forks and bits, rate-0 nodes, ties at the prune, a store read denied by a
 core read, a store read granted while the core decodes, a stream ending in the middle of
-a store row and a read of the last store row.
+a store row, a read of the last store row, a second channel write cycle at N = 128 and
+at 256, each with puncturing and with shortening (``c_double_write_n128_puncturing`` to
+``c_double_write_n256_shortening``), and a double step whose store read is denied
+(``c_double_step_read_denied``).
 
 6 Formal
 ========
@@ -327,8 +354,9 @@ Unit                        Properties                                          
 ``hfs_desc_queue``          count follows pushes and clears, entries hold what  k-induction, k = 4
                             was pushed, a full queue is unchanged by a push
 ``hfs_chan_buffer``         ownership set by ``fill_done`` and cleared by       k-induction, k = 4
-                            ``release_buf``, reads return the data written
-                            before ``fill_done``
+                            ``release_buf``, reads on both ports return the
+                            data written before ``fill_done``, with free
+                            writes of one row per column a cycle
 ``hfs_cce_buffer``          ``s_axis_tready`` rule, LOADED, RECEIVING and       k-induction, k = 4
                             CCE_COUNT against a reference, one STREAM_ERR at
                             beat 433, store row writes with their zero
