@@ -134,8 +134,8 @@ is known to fail.
    * - Rate recovery below N = 128
      - The sub-block deinterleaver of the rate recovery moves whole groups of four
        LLRs, which stay inside one sub-block only for N of 128 and above. At N = 32 and
-       64 it would place soft bits wrongly, and two groups could write the same row
-       quarter of the channel buffer. No hypothesis reaches it with such N, because
+       64 it would place soft bits wrongly, and three or four quads of a step could
+       fall in one channel column, where the two-cycle write takes only two. No hypothesis reaches it with such N, because
        every candidate has E = 108 AL and A of at least 12 (front-checker assertion
        ``a_hyp_span``), which gives N of at least 128. The code constructor and the
        decode core are tested down to N = 32 in their unit benches, the channel buffer
