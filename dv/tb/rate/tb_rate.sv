@@ -17,6 +17,7 @@ module tb_rate;
   localparam int RANDOM_CORESETS = 100;
   localparam int AGG_LEVELS[5] = '{1, 2, 4, 8, 16};
   localparam int CORE_LOADS[4] = '{0, 30, 60, 85};
+  localparam int SMALL_JOB_SIZE = 50;
   localparam string MODE_NAMES[3] = '{"repetition", "puncturing", "shortening"};
 
   typedef struct {
@@ -179,15 +180,16 @@ module tb_rate;
   endfunction
 
   // Coverage of the stimulus
-  int          agg_seen           [int];
-  int          mode_seen          [int];
-  int          switch_seen        [string];
-  int          profile_seen       [string];
+  int          agg_seen            [int];
+  int          mode_seen           [int];
+  int          switch_seen         [string];
+  int          profile_seen        [string];
   int          long_fills;
   int          overflow_streams;
   int          mid_row_streams;
   int          discards;
   int          overlapped_streams;
+  int          code_seen           [string];
 
   // ==========================================================================
   // Monitor
@@ -196,17 +198,24 @@ module tb_rate;
   // later, so a sample describes the coming rising edge.
 
   int unsigned cycle;
-  int unsigned accept_cycle       [$];
-  int unsigned accept_denied      [$];
-  int          accept_e_len       [$];
+  int unsigned accept_cycle        [$];
+  int unsigned accept_denied       [$];
+  int          accept_e_len        [$];
   int unsigned free_since;
   int unsigned free_denied;
   bit          full_before;
   int          error_pulses;
-  int          fill_cycles        [int]    [$];
+  int          fill_cycles         [int]    [$];
   int unsigned granted_reads;
   int unsigned denied_reads;
   int unsigned last_row_reads;
+  int unsigned refusal_run;
+  int unsigned longest_refusal;
+  int unsigned waited_steps;
+  int unsigned long_waits;
+  int unsigned double_steps;
+  int unsigned waited_double_steps;
+  int unsigned second_writes       [int];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -253,10 +262,37 @@ module tb_rate;
             fill_cycles[e_len].push_back(cycle - start - (denied_reads - start_denied));
           end
         end
+      end
+    end
 
+  // The store grant follows the core port, which changes 2 ns after the
+  // falling edge, so grants are sampled after it and not with the rest.
+  initial
+    forever begin
+      @(negedge clk);
+      #3;
+      if (!rst_n) begin
+        refusal_run = 0;
+      end else begin
         if (store.re && store.grant) granted_reads++;
         if (store.re && !store.grant) denied_reads++;
         if (store.grant && int'(store.raddr) >= STORE_ROWS - 2) last_row_reads++;
+
+        // Steps refused before their grant
+        if (cce_rd.re && !cce_rd.grant) refusal_run++;
+        if (cce_rd.re && cce_rd.grant) begin
+          if (u_rate_recovery.fetch_valid && u_rate_recovery.fetch_double) double_steps++;
+          if (refusal_run != 0) begin
+            waited_steps++;
+            if (refusal_run >= 3) long_waits++;
+            if (u_rate_recovery.fetch_valid && u_rate_recovery.fetch_double) begin
+              waited_double_steps++;
+            end
+          end
+          if (refusal_run > longest_refusal) longest_refusal = refusal_run;
+          refusal_run = 0;
+        end
+        if (u_rate_recovery.write_second) second_writes[int'(u_rate_recovery.n_log2)]++;
       end
     end
 
@@ -524,6 +560,7 @@ module tb_rate;
     foreach (expected[position]) expected[position] = hfs_model_rate_llr(position);
 
     agg_seen[candidate.pbch?0 : candidate.agg_level]++;
+    code_seen[$sformatf("AL %0d A %0d", candidate.agg_level, candidate.a_len)]++;
     mode_seen[mode]++;
     if (!candidate.pbch && ((candidate.agg_level == 1 && candidate.a_len inside {23, 24})
         || (candidate.agg_level == 2 && candidate.a_len inside {70, 71}))) begin
@@ -699,7 +736,7 @@ module tb_rate;
         send_coreset(coreset, $urandom_range(50));
       end
 
-      core_read_percent  = CORE_LOADS[$urandom_range($size(CORE_LOADS) - 1)];
+      core_read_percent  = CORE_LOADS[$urandom_range($size(CORE_LOADS)-1)];
       core_write_percent = $urandom_range(50);
       count              = 3 + $urandom_range(9);
       for (int index = 0; index < count; index++) begin
@@ -831,6 +868,86 @@ module tb_rate;
     check(stream.loaded && int'(stream.cce_count) == CCE_DEPTH, "CORESET after reset not loaded");
   endtask
 
+  // Every payload size at levels 1 and 2 at every first CCE, under bursts of
+  // core reads
+  task automatic test_small_codes();
+    string      profiles   [$] = '{"uniform", "extreme", "uniform", "small"};
+    candidate_t pool       [$];
+    bit         modulating;
+
+    // Candidates, with N and the mode cross-checked against the rate rule
+    for (int agg_level = 1; agg_level <= 2; agg_level++) begin
+      for (int a_len = A_MIN; a_len <= largest_payload(agg_level); a_len++) begin
+        int e_len;
+        int k_len;
+        int n_log2;
+        int mode;
+        int rule_mode;
+        e_len     = LLRS_PER_CCE * agg_level;
+        k_len     = a_len + CRC_W;
+        rule_mode = (16 * k_len <= 7 * e_len) ? int'(RM_PUNCTURING) : int'(RM_SHORTENING);
+        n_log2    = hfs_model_code(a_len, e_len, 0);
+        mode      = hfs_model_code_rm_mode();
+        check(n_log2 == 6 + agg_level, $sformatf(
+              "model gives N = %0d for AL %0d A %0d", 1 << n_log2, agg_level, a_len));
+        check(mode == rule_mode, $sformatf(
+              "model gives %s for AL %0d A %0d", MODE_NAMES[mode], agg_level, a_len));
+        for (int first_cce = 0; first_cce <= CCE_DEPTH - agg_level; first_cce++) begin
+          candidate_t candidate;
+          candidate           = pdcch_candidate(agg_level, CCE_DEPTH, a_len);
+          candidate.first_cce = first_cce;
+          pool.push_back(candidate);
+        end
+      end
+    end
+    pool.shuffle();
+
+    // Core read load changes in bursts, from idle to fully blocked
+    modulating = 1'b1;
+    fork
+      while (modulating) begin
+        int choice;
+        int length;
+        choice = $urandom_range(9);
+        length = 1 + $urandom_range(30);
+        if (choice < 2) core_read_percent = 0;
+        else if (choice < 4) begin
+          core_read_percent = 100;
+          length            = 2 + $urandom_range(10);
+        end else core_read_percent = 50 + $urandom_range(45);
+        core_write_percent = $urandom_range(50);
+        repeat (length) @(negedge clk);
+      end
+
+      // Jobs of about 50 candidates, with a few N = 512 ones mixed in
+      begin
+        for (int job = 0; pool.size() != 0; job++) begin
+          coreset_t   coreset;
+          candidate_t candidates[$];
+          coreset = make_coreset(CORESET_LLRS, profiles[job%profiles.size()]);
+          send_coreset(coreset, $urandom_range(20));
+          while (pool.size() != 0 && candidates.size() < SMALL_JOB_SIZE) begin
+            if ($urandom_range(9) == 0) begin
+              int agg_level;
+              int a_len;
+              agg_level = AGG_LEVELS[2+$urandom_range(2)];
+              a_len     = A_MIN + $urandom_range(A_MAX - A_MIN);
+              candidates.push_back(pdcch_candidate(agg_level, CCE_DEPTH, a_len));
+            end
+            candidates.push_back(pool.pop_front());
+          end
+          take_buffer();
+          run_job(coreset, candidates, 2, 3);
+          end_job();
+          hfs_model_free(coreset.handle);
+        end
+        modulating = 1'b0;
+      end
+    join
+    core_read_percent  = 0;
+    core_write_percent = 0;
+  endtask
+
   // ==========================================================================
   // Summary
   // ==========================================================================
@@ -867,8 +984,35 @@ module tb_rate;
              overflow_streams, mid_row_streams, discards, overlapped_streams);
     $display("store reads granted %0d, denied %0d, reaching the last row %0d", granted_reads,
              denied_reads, last_row_reads);
+    $display("steps granted after a refusal %0d, after three or more %0d, longest wait %0d",
+             waited_steps, long_waits, longest_refusal);
+    $display("two-cycle steps %0d, granted after a refusal %0d", double_steps, waited_double_steps);
+    foreach (second_writes[n_log2]) begin
+      $display("second write cycles at N = %0d: %0d", 1 << n_log2, second_writes[n_log2]);
+    end
 
     if (test == "reset") return;
+    if (test == "small_codes") begin
+      for (int agg_level = 1; agg_level <= 2; agg_level++) begin
+        for (int a_len = A_MIN; a_len <= largest_payload(agg_level); a_len++) begin
+          string code;
+          int    fills;
+          code  = $sformatf("AL %0d A %0d", agg_level, a_len);
+          fills = code_seen.exists(code) ? code_seen[code] : 0;
+          check(fills == CCE_DEPTH - agg_level + 1, $sformatf(
+                "%s filled %0d times, expected %0d", code, fills, CCE_DEPTH - agg_level + 1));
+        end
+      end
+      check(mode_seen.exists(int'(RM_PUNCTURING)) && mode_seen.exists(int'(RM_SHORTENING)),
+            "puncturing or shortening unused");
+      check(second_writes.exists(7) && second_writes.exists(8),
+            "no two-cycle step at N = 128 or N = 256");
+      check(denied_reads != 0, "no store read denied");
+      check(long_waits != 0, "no step refused three cycles in a row");
+      check(waited_double_steps != 0, "no two-cycle step waited for its grant");
+      check(last_row_reads != 0, "no read of the last store row");
+      return;
+    end
     foreach (AGG_LEVELS[index]) begin
       check(agg_seen.exists(AGG_LEVELS[index]), $sformatf(
             "no hypothesis of level %0d", AGG_LEVELS[index]));
@@ -902,10 +1046,11 @@ module tb_rate;
     rst_n = 1'b1;
 
     case (test)
-      "directed": test_directed();
-      "random":   test_random();
-      "reset":    test_reset();
-      default:    check(1'b0, {"unknown test ", test});
+      "directed":    test_directed();
+      "random":      test_random();
+      "reset":       test_reset();
+      "small_codes": test_small_codes();
+      default:       check(1'b0, {"unknown test ", test});
     endcase
 
     repeat (4) @(negedge clk);
