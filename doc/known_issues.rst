@@ -146,7 +146,7 @@ is known to fail.
        information leaf it reads index K and never uses the value. No assertion checks
        that a value in use came from an index below K.
    * - Rate-recovery margin in the rate bench
-     - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
+     - A level-16 fill takes 112 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture
        stages add two cycles to each fill.
    * - ``CNT_CYCLES`` saturation
