@@ -21,6 +21,7 @@ top_SRCS  := \
 	dv/tb/top/hfs_tb_corner_pkg.sv \
 	dv/tb/top/hfs_tb_control_pkg.sv \
 	dv/tb/top/hfs_tb_edge_pkg.sv \
+	dv/tb/top/hfs_tb_columns_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \

@@ -10,6 +10,7 @@ module tb_top;
   import hfs_tb_corner_pkg::*;
   import hfs_tb_control_pkg::*;
   import hfs_tb_edge_pkg::*;
+  import hfs_tb_columns_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -80,7 +81,7 @@ module tb_top;
   string      job_path = "";
   int         seed = 1;
   tb_env      env;
-  tb_edge     tests;
+  tb_columns  tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));
