@@ -123,4 +123,8 @@ TOP_TESTS := \
 	top_l2/job_boundary.1 \
 	top_l2/shared_key.1 \
 	top_l2/tied_paths.1 \
-	top_l2/cce_edges.1
+	top_l2/cce_edges.1 \
+	top/chan_columns.1 \
+	top/chan_columns.2 \
+	top/chan_columns.3 \
+	top_l2/chan_columns.1
