@@ -7,9 +7,9 @@ prove
 cover
 
 [options]
-timeout 800
+timeout 300
 prove: mode prove
-prove: depth 30
+prove: depth 6
 cover: mode cover
 cover: depth 24
 

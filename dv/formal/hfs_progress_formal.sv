@@ -411,36 +411,53 @@ module hfs_progress_formal
 
   assign quiet = !in_op_q && !issue_valid && (issued_q[WRITE_LATENCY-1:0] == '0);
 
-  // Selections queued or in flight, at most one at a time
+  // Selections in flight, at most one at a time
   logic [2:0] selections;
 
+  assign selections = 3'(u_core.u_path_unit.u_path_prune.rank_valid)
+                    + 3'(u_core.u_path_unit.u_path_prune.assign_valid)
+                    + 3'(u_core.decide.resp_valid);
+
+  // ==========================================================================
+  // Wait states
+  // ==========================================================================
+  // With the outcome always taken, no request ever waits in the queue, so
+  // each wait of the walk ends a fixed number of cycles after the node's
+  // arrival. The dwell is tied to that count in every wait state to keep
+  // stale requests and selections out of the induction.
+
+  logic                 leaf_result;
+  logic                 rate1_result;
+  logic                 ranking;
+  logic                 assigning;
+  logic                 responding;
+  logic                 outcome_valid;
+  logic                 settled;
+  logic                 fork_ready;
+  logic                 rows_in_flight;
+  logic [  DWELL_W-1:0] fork_dwell;
+  logic [  DWELL_W-1:0] bits_dwell;
+  logic [  DWELL_W-1:0] rate1_dwell;
+  logic [LIST_SIZE_W:0] fork_limit;
+
+  assign leaf_result    = u_core.u_datapath.post_leaf;
+  assign rate1_result   = u_core.u_datapath.post_rate1;
+  assign ranking        = u_core.u_path_unit.u_path_prune.rank_valid;
+  assign assigning      = u_core.u_path_unit.u_path_prune.assign_valid;
+  assign responding     = u_core.decide.resp_valid;
+  assign outcome_valid  = u_core.u_path_unit.outcome_valid;
+  assign settled        = u_core.u_sequencer.settle;
+  assign fork_ready     = u_core.u_datapath.cand_valid;
+  assign rows_in_flight = u_core.u_datapath.exec_valid || u_core.u_datapath.post_valid
+                       || u_core.u_datapath.final_rate0;
+  assign fork_dwell     = DWELL_W'(3) + DWELL_W'(4 * u_core.u_sequencer.fork_step);
+  assign bits_dwell     = DWELL_W'(3) + DWELL_W'(4 * u_core.u_sequencer.fork_total);
+  assign rate1_dwell    = bits_dwell + (DWELL_W'(1) << walk_stage);
+
   always_comb begin
-    logic [1:0] slot;
-
-    selections = 3'(u_core.u_path_unit.u_path_prune.rank_valid)
-               + 3'(u_core.u_path_unit.u_path_prune.assign_valid)
-               + 3'(u_core.decide.resp_valid);
-    for (int entry = 0; entry < 4; entry++) begin
-      slot = 2'(u_core.u_sequencer.queue_head + 2'(entry));
-      if ((3'(entry) < u_core.u_sequencer.queue_count)
-          && ((u_core.u_sequencer.queue[slot].op == DEC_INFO)
-              || (u_core.u_sequencer.queue[slot].op == DEC_FORK))) begin
-        selections = selections + 3'(1);
-      end
-    end
-  end
-
-  // The path unit takes its lanes from DEC_START once the request leaves the
-  // queue, so the two copies of the live lanes agree from then on.
-  logic start_queued_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_queued_q <= 1'b0;
-    end else if (u_core.decide.valid && u_core.decide.ready && (u_core.decide.op == DEC_START)) begin
-      start_queued_q <= 1'b0;
-    end else if (start) begin
-      start_queued_q <= 1'b1;
+    fork_limit = (LIST_SIZE_W + 1)'(u_core.u_sequencer.list_size) - (LIST_SIZE_W + 1)'(1);
+    if (fork_limit > (LIST_SIZE_W + 1)'(1 << walk_stage)) begin
+      fork_limit = (LIST_SIZE_W + 1)'(1 << walk_stage);
     end
   end
 
@@ -472,20 +489,19 @@ module hfs_progress_formal
         end
         assert (valid_q);
         assert (u_core.u_sequencer.n_reg == N_LOG2_W'(CODE_LOG2));
-        assert (u_core.u_sequencer.queue_count <= 3'(u_core.u_sequencer.REQUEST_DEPTH));
         assert (u_core.u_sequencer.list_size == hyp_q.list_size);
-        if (start_queued_q) begin
-          assert ((u_core.u_sequencer.queue_count != '0) && !u_core.u_path_unit.select_busy);
-          assert (u_core.decide.op == DEC_START);
-        end
         if (walk_state == WALK_LEAF) begin
           assert ((walk_stage == '0) && (walk_type != NODE_RATE0));
         end
         if ((walk_state >= WALK_RATE1_SETTLE) && (walk_state <= WALK_BITS)) begin
           assert ((walk_type == NODE_RATE1) && (walk_stage != '0));
-          assert (u_core.u_sequencer.fork_total < 3'(L_MAX));
+          assert ((LIST_SIZE_W + 1)'(u_core.u_sequencer.fork_total) == fork_limit);
           assert (u_core.u_sequencer.fork_step <= u_core.u_sequencer.fork_total);
-          assert (5'(u_core.u_sequencer.bit_index) < (5'(1) << walk_stage));
+          if (walk_state == WALK_BITS) begin
+            assert (5'(u_core.u_sequencer.bit_index) < (5'(1) << walk_stage));
+          end else begin
+            assert (u_core.u_sequencer.bit_index == '0);
+          end
         end
         if ((walk_state == WALK_FORK) || (walk_state == WALK_FORK_WAIT)) begin
           assert (u_core.u_sequencer.fork_step < u_core.u_sequencer.fork_total);
@@ -536,11 +552,68 @@ module hfs_progress_formal
           assert (selections == 3'(1));
         end
       end
-      if (decoding_q && !start_queued_q) begin
+      if (decoding_q) begin
         assert (u_core.u_path_unit.list_size == hyp_q.list_size);
       end
-      if (decoding_q && !start_queued_q && !u_core.decide.resp_valid) begin
+      if (decoding_q && !u_core.decide.resp_valid) begin
         assert (u_core.u_path_unit.live == live);
+      end
+
+      // Request queue, selections and outcome
+      assert (u_core.u_sequencer.queue_count == '0);
+      if (outcome_valid) begin
+        assert (decoding_q && (walk_state == WALK_END));
+      end
+      if (!decoding_q) begin
+        assert (!ranking && !assigning && !responding);
+        assert (!u_core.u_datapath.exec_valid && !u_core.u_datapath.post_valid);
+        assert (!u_core.u_datapath.final_rate0);
+      end
+      if (ranking || assigning || responding) begin
+        assert ((walk_state == WALK_LEAF) || (walk_state == WALK_FORK_WAIT));
+      end
+      if (leaf_result) begin
+        assert (walk_state == WALK_LEAF);
+      end
+      if (rate1_result) begin
+        assert ((walk_state == WALK_RATE1_SETTLE) && !settled);
+      end
+      assert (u_core.u_datapath.exec_valid == issued_q[0]);
+      assert (u_core.u_datapath.post_valid == issued_q[1]);
+
+      // Dwell in each wait state
+      if (decoding_q) begin
+        case (walk_state)
+          WALK_ISSUE: assert (dwell == DWELL_W'(1));
+          WALK_ARRIVE: assert (arrival && (dwell == '0));
+          WALK_LEAF: begin
+            assert (dwell == (leaf_result ? DWELL_W'(1) : ranking ? DWELL_W'(2)
+                              : assigning ? DWELL_W'(3) : DWELL_W'(4)));
+          end
+          WALK_RATE1_SETTLE: begin
+            assert (dwell == (settled ? DWELL_W'(2) : DWELL_W'(1)));
+            if (settled) begin
+              assert (!fork_ready);
+            end
+          end
+          WALK_FORK: begin
+            assert (dwell == fork_dwell);
+            assert (fork_ready && !rows_in_flight);
+          end
+          WALK_FORK_WAIT: begin
+            assert (dwell == fork_dwell + (ranking ? DWELL_W'(1) : assigning ? DWELL_W'(2)
+                                           : DWELL_W'(3)));
+            assert (!rows_in_flight);
+          end
+          WALK_BITS: begin
+            assert (dwell == bits_dwell + DWELL_W'(u_core.u_sequencer.bit_index));
+            assert (!rows_in_flight);
+          end
+          WALK_COMPLETE: begin
+            assert (dwell == ((walk_stage == '0) ? DWELL_W'(5) : rate1_dwell));
+          end
+          default: ;
+        endcase
       end
 
       // Issue stream
