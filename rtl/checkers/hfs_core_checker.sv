@@ -29,14 +29,14 @@ module hfs_core_checker
     input logic [STAGE_W-1:0] combine_top,
 
     // Issue stream, selection outcome and partial sums
-    input logic [   N_LOG2_W-1:0]                 n_log2,
-    input logic                                   issue_first,
-    input logic                                   issue_last,
-    input logic [    STAGE_W-1:0]                 issue_stage,
-    input logic [      L_MAX-1:0][    LANE_W-1:0] remap_parent,
-    input logic [      L_MAX-1:0]                 remap_live,
-    input logic [      L_MAX-1:0][N_MAX-2:0]      psum,
-    input logic [      N_MAX-2:0]                 psum_top_mask,
+    input logic [N_LOG2_W-1:0]             n_log2,
+    input logic                            issue_first,
+    input logic                            issue_last,
+    input logic [ STAGE_W-1:0]             issue_stage,
+    input logic [   L_MAX-1:0][LANE_W-1:0] remap_parent,
+    input logic [   L_MAX-1:0]             remap_live,
+    input logic [   L_MAX-1:0][ N_MAX-2:0] psum,
+    input logic [   N_MAX-2:0]             psum_top_mask,
 
     // Bank port and read bypasses
     input logic                      issue_valid,
@@ -80,7 +80,25 @@ module hfs_core_checker
     input logic                           chan_re,
     input logic                           chan_release,
     input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_a,
-    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b
+    input logic [ROW_LLRS-1:0][LLR_W-1:0] chan_rdata_b,
+
+    // Walk and the waits it makes
+    input logic [            3:0] walk_state,
+    input logic [    STAGE_W-1:0] node_stage,
+    input logic [     NODE_W-1:0] node_index,
+    input logic [LIST_SIZE_W-1:0] list_size,
+    input logic                   settle,
+    input logic [            2:0] fork_step,
+    input logic [            2:0] fork_total,
+    input logic [            3:0] bit_index,
+    input logic [            1:0] pending,
+    input logic                   leaf_result,
+    input logic                   rate1_result,
+    input logic                   fork_ready,
+    input logic                   ranking,
+    input logic                   assigning,
+    input logic                   outcome_valid,
+    input logic                   outcome_ready
 );
 
   localparam int LANE_INDEX_W = (L_MAX > 1) ? $clog2(L_MAX) : 1;
@@ -442,6 +460,138 @@ module hfs_core_checker
       |-> info_next == k_len + K_W'(1));
 
   // ==========================================================================
+  // Walk waits
+  // ==========================================================================
+  // A request is queued only behind an outcome that the result builder held,
+  // and only until the queue drains. While no outcome is held, every wait of
+  // the walk has a fixed length, which the progress proof relies on.
+
+  localparam logic [3:0] WALK_START = 4'd2;
+  localparam logic [3:0] WALK_ARRIVE = 4'd4;
+  localparam logic [3:0] WALK_LEAF = 4'd5;
+  localparam logic [3:0] WALK_RATE1_SETTLE = 4'd6;
+  localparam logic [3:0] WALK_FORK = 4'd7;
+  localparam logic [3:0] WALK_FORK_WAIT = 4'd8;
+  localparam logic [3:0] WALK_BITS = 4'd9;
+  localparam logic [3:0] WALK_COMPLETE = 4'd10;
+  localparam logic [3:0] WALK_END = 4'd12;
+
+  logic selecting;
+  logic in_rate1;
+  logic in_walk;
+  logic backlog;
+  logic [LIST_SIZE_W:0] fork_limit;
+
+  assign selecting = ranking || assigning;
+  assign in_rate1  = (walk_state >= WALK_RATE1_SETTLE) && (walk_state <= WALK_BITS);
+  assign in_walk   = (walk_state >= WALK_ARRIVE) && (walk_state <= WALK_COMPLETE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog <= 1'b0;
+    end else if (outcome_valid && !outcome_ready) begin
+      backlog <= 1'b1;
+    end else if ((queue_count == '0) && !outcome_valid) begin
+      backlog <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fork_limit = (LIST_SIZE_W + 1)'(list_size) - (LIST_SIZE_W + 1)'(1);
+    if (fork_limit > (LIST_SIZE_W + 1)'(1 << node_stage)) begin
+      fork_limit = (LIST_SIZE_W + 1)'(1 << node_stage);
+    end
+  end
+
+  // Queue and outcome
+  a_no_push_while_selecting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      selecting |-> !(walk_push || rate0_push || info_push));
+
+  a_queue_behind_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_count != '0) |-> backlog);
+
+  a_outcome_held_past_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && (walk_state != WALK_END) |-> backlog);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state <= WALK_START) |-> !selecting && !resp_valid && (pending == '0));
+
+  // Selections against the walk
+  a_selection_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      selecting || resp_valid |-> (walk_state == WALK_LEAF) || (walk_state == WALK_FORK_WAIT));
+
+  a_leaf_result_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_result |-> walk_state == WALK_LEAF);
+
+  a_leaf_one_selection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_LEAF) && (queue_count == '0)
+      |-> $onehot(
+      {leaf_result, ranking, assigning, resp_valid}
+  ));
+
+  a_fork_one_selection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FORK_WAIT) && (queue_count == '0)
+      |-> $onehot(
+      {ranking, assigning, resp_valid}
+  ));
+
+  // Rate-1 node
+  a_rate1_result_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rate1_result |-> (walk_state == WALK_RATE1_SETTLE) && !settle);
+
+  a_fork_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_state == WALK_FORK) |-> fork_ready);
+
+  a_rate1_no_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state >= WALK_FORK) && (walk_state <= WALK_BITS) |-> pending == '0);
+
+  a_rate1_fork_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_rate1 |-> (node_stage != '0) && ((LIST_SIZE_W + 1)'(fork_total) == fork_limit)
+                   && (fork_step <= fork_total));
+
+  a_rate1_fork_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FORK) || (walk_state == WALK_FORK_WAIT) |-> fork_step < fork_total);
+
+  a_rate1_bit_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_rate1 |-> (walk_state == WALK_BITS) ? (5'(bit_index) < (5'(1) << node_stage))
+                                              : (bit_index == '0));
+
+  a_node_in_tree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_walk |-> (node_stage < STAGE_W'(n_log2))
+                  && (10'(node_index) < (10'(1) << (n_log2 - N_LOG2_W'(node_stage)))));
+
+  // Wait lengths with no outcome held
+  a_leaf_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_leaf && !backlog |-> ##5 (walk_state >= WALK_COMPLETE));
+
+  a_settle_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_rate1 |-> ##3 ((walk_state == WALK_FORK) || (walk_state == WALK_BITS)));
+
+  a_fork_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FORK) && !backlog
+      |-> ##1 (walk_state == WALK_FORK_WAIT) ##2 (walk_state == WALK_FORK_WAIT)
+          ##1 (walk_state != WALK_FORK_WAIT));
+
+  a_bits_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_BITS) && !backlog |-> walk_push);
+
+  // ==========================================================================
   // Code tables and channel buffer
   // ==========================================================================
 
@@ -553,5 +703,21 @@ bind hfs_scl_core hfs_core_checker #(
     .chan_re       (chan.re),
     .chan_release  (chan.release_buf),
     .chan_rdata_a  (chan.rdata_a),
-    .chan_rdata_b  (chan.rdata_b)
+    .chan_rdata_b  (chan.rdata_b),
+    .walk_state    (u_sequencer.state),
+    .node_stage    (u_sequencer.node_stage),
+    .node_index    (u_sequencer.node_index),
+    .list_size     (u_sequencer.list_size),
+    .settle        (u_sequencer.settle),
+    .fork_step     (u_sequencer.fork_step),
+    .fork_total    (u_sequencer.fork_total),
+    .bit_index     (u_sequencer.bit_index),
+    .pending       (pending),
+    .leaf_result   (u_datapath.post_leaf),
+    .rate1_result  (u_datapath.post_rate1),
+    .fork_ready    (fork_ready),
+    .ranking       (u_path_unit.u_path_prune.rank_valid),
+    .assigning     (u_path_unit.u_path_prune.assign_valid),
+    .outcome_valid (outcome.valid),
+    .outcome_ready (outcome.ready)
 );
