@@ -381,7 +381,7 @@ SBY             := sby
 # Tasks that are known to fail and are listed with their reason in
 # doc/known_issues.rst. They still run, and their result is printed, but a
 # failure does not fail the target. A listed task that passes counts as a pass.
-FORMAL_KNOWN_FAILING := hfs_progress/prove
+FORMAL_KNOWN_FAILING :=
 
 formal_tasks = $(or $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' dv/formal/$(1).sby),untasked)
 FORMAL_TASKS = $(foreach unit,$(FORMAL_UNITS),$(addprefix $(unit)/,$(call formal_tasks,$(unit))))
