@@ -466,6 +466,7 @@ module hfs_core_checker
   // and only until the queue drains. While no outcome is held, every wait of
   // the walk has a fixed length, which the progress proof relies on.
 
+  // Walk states, in the order of the sequencer's enumeration
   localparam logic [3:0] WALK_START = 4'd2;
   localparam logic [3:0] WALK_ARRIVE = 4'd4;
   localparam logic [3:0] WALK_LEAF = 4'd5;
