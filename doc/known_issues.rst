@@ -66,17 +66,6 @@ is known to fail.
        two-state gates and plain flop models, so X is not propagated there. The X
        check is ``gl-reset`` in Icarus. Neither target runs in CI, because both need
        the netlist of ``make synth``.
-   * - Progress proof not closed
-     - ``hfs_progress/prove`` (the decode core at ``L_MAX`` = 2, N = 32 ends a decode
-       within 231 cycles) fails its k-induction at k = 30. Its base case holds to depth
-       30 and its cover task passes. The induction counterexample stays about 16
-       cycles in a stage-3 rate-1 node with one fork, against a weight of 16 in the
-       harness's cost measure. A run with a larger rate-1 weight failed the same
-       assertion, so the counterexample is more likely an unreachable state that the
-       harness does not yet exclude. The task runs in ``make formal`` and is listed in
-       ``FORMAL_KNOWN_FAILING``, so it is reported without failing the target. It takes
-       about 13 minutes and can reach its 800 s limit on a loaded machine, which is
-       reported the same way.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.

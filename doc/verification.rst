@@ -341,9 +341,8 @@ at 256, each with puncturing and with shortening (``c_double_write_n128_puncturi
 ``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` that hold immediate
 assertions. Every property also exists as concurrent SVA in a bound checker, in the
 unit's own checker or in ``rtl/checkers/hfs_formal_mirror_checker.sv``, and runs in the
-top-level benches. An undecided proof, an error or a time-out fails the target, except
-for ``hfs_progress/prove``, which is listed as a known failure and reported without
-failing it. The tasks are listed below.
+top-level benches. An undecided proof, an error or a time-out fails the target. The
+tasks are listed below.
 
 ==========================  ==================================================  ===================
 Unit                        Properties                                          Method
@@ -377,11 +376,11 @@ Unit                        Properties                                          
                             with the operations, remaps, combines and starts
                             free within the sequencer's rules and the macro
                             write one cycle late
-``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction,
-                            free code tables, keeps the rules that the          k = 30, not closed
-                            ownership proof assumes and ends a decode within
-                            231 cycles (the specification's bound scaled to
-                            N = 32 is 311)
+``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction, k = 6
+                            free code tables and the outcome always taken,
+                            keeps the rules that the ownership proof assumes
+                            and ends a decode within 231 cycles (the
+                            specification's bound scaled to N = 32 is 311)
 ==========================  ==================================================  ===================
 
 The scheduler is checked to a bounded depth because a full proof did not finish in
@@ -392,6 +391,18 @@ operations that no test reaches. Its rules on the inputs (operations are runs of
 one stage, starts and remaps only with nothing in flight, every parent of a live lane was
 live) are asserted on the real sequencer and path unit by the core checker in every test
 and by the progress harness.
+
+The progress harness closes its induction by tying the cycles spent at the current
+node to an exact count in every wait state of the sequencer, with the request queue
+empty and each selection or rate-1 result in flight only in the state that awaits it.
+These invariants hold only while the outcome is taken at once, which the harness
+assumes. In the block the result builder can hold the outcome, so the core checker
+asserts the same rules in every test with the wait lengths checked only while no
+outcome is held (``a_leaf_time``, ``a_settle_time``, ``a_fork_time``, ``a_bits_time``
+and the queue, selection and rate-1 assertions beside them). Lowering any one weight of
+the harness's cost measure makes the induction fail, so the weights are exact at
+N = 32. The exact counts rest on every operation being a single row, which holds only
+at N = 32.
 
 Each ``.sby`` file also has a cover task that shows its harness reaches the states the
 properties are about.
