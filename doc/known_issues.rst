@@ -66,6 +66,11 @@ is known to fail.
        two-state gates and plain flop models, so X is not propagated there. The X
        check is ``gl-reset`` in Icarus. Neither target runs in CI, because both need
        the netlist of ``make synth``.
+   * - Progress proof scope
+     - ``hfs_progress/prove`` closes at k = 6 for the decode core at ``L_MAX`` = 2 and
+       N = 32 with the outcome taken in the cycle it is offered. A decode whose outcome
+       the result builder holds, and larger N, are covered only by the core-checker
+       assertions in simulation, not by the proof.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
