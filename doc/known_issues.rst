@@ -86,8 +86,8 @@ is known to fail.
        They were not proved equivalent with eqy. The reasons are in the table. The
        table holds 32 rows. The 30 rows of the first draw kept their lines when the
        CORESET store moved into the LLR macros, and a second draw added two in the
-       bank array. Row m21 was moved by hand to another control line when the
-       interleaver table was rewritten.
+       bank array. Row m21 left the table when the interleaver table was rewritten and
+       its line went away, and a third draw added m33 in rate recovery.
    * - Coverage holes
      - Four line points are not reached. Three are wait arms of the sequencer that its
        present operation timing never takes, and one is an ``else`` of the scheduler's PBCH

@@ -374,10 +374,11 @@ properties are about.
 ``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults. The first 30 were drawn
 once with ``shuf`` over the unit files, half in control logic, and two more were drawn
 in the bank array when it was added, one in control logic and one in the datapath. Row
-m21 was moved by hand to another control line of the interleaver table, with the same
-operator, when that table was rewritten. Each is applied to its own copy of the tree and
-run against the test named in its row. A build error or a time-out is not counted as a
-kill. At most two survivors may be waived, each with its reason in the table.
+m21 left the table when its line in the interleaver table went away, and a third draw
+over the rewritten rate recovery and channel buffer added m33 in control logic. Each is
+applied to its own copy of the tree and run against the test named in its row. A build
+error or a time-out is not counted as a kill. At most two survivors may be waived, each
+with its reason in the table.
 
 A copy keeps only its logs once its row has a result, so the run holds the objects of
 about half as many builds as it has jobs. A build error is reported with the first
