@@ -143,8 +143,9 @@ is known to fail.
    * - Interleaver lookup past K
      - The code constructor's interleaver lookup is exact only for an information
        index below K. The decode core looks one index ahead, so after the last
-       information leaf it reads index K and never uses the value. No assertion checks
-       that a value in use came from an index below K.
+       information leaf it reads index K and never uses the value. The core checker
+       asserts that every value taken by an information leaf or a rate-1 bit is the one
+       looked up, at an index below K (``a_pi_index_below_k``).
    * - Rate-recovery margin in the rate bench
      - A level-16 fill takes 111 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture

@@ -29,14 +29,14 @@ module hfs_core_checker
     input logic [STAGE_W-1:0] combine_top,
 
     // Issue stream, selection outcome and partial sums
-    input logic [   N_LOG2_W-1:0]                 n_log2,
-    input logic                                   issue_first,
-    input logic                                   issue_last,
-    input logic [    STAGE_W-1:0]                 issue_stage,
-    input logic [      L_MAX-1:0][    LANE_W-1:0] remap_parent,
-    input logic [      L_MAX-1:0]                 remap_live,
-    input logic [      L_MAX-1:0][N_MAX-2:0]      psum,
-    input logic [      N_MAX-2:0]                 psum_top_mask,
+    input logic [N_LOG2_W-1:0]             n_log2,
+    input logic                            issue_first,
+    input logic                            issue_last,
+    input logic [ STAGE_W-1:0]             issue_stage,
+    input logic [   L_MAX-1:0][LANE_W-1:0] remap_parent,
+    input logic [   L_MAX-1:0]             remap_live,
+    input logic [   L_MAX-1:0][ N_MAX-2:0] psum,
+    input logic [   N_MAX-2:0]             psum_top_mask,
 
     // Bank port and read bypasses
     input logic                      issue_valid,
@@ -62,15 +62,21 @@ module hfs_core_checker
     input logic                                 resp_stop,
 
     // Request queue
-    input logic                               walk_push,
-    input logic                               rate0_push,
-    input logic                               info_push,
-    input logic                               queue_store,
-    input logic [$clog2(REQUEST_DEPTH+1)-1:0] queue_count,
-    input logic [                    K_W-1:0] info_next,
-    input logic                               target_rate0,
-    input logic                               target_leaf,
-    input logic                               target_rate1,
+    input logic                                     walk_push,
+    input logic                                     rate0_push,
+    input logic                                     info_push,
+    input logic                                     queue_store,
+    input logic       [$clog2(REQUEST_DEPTH+1)-1:0] queue_count,
+    input logic       [                    K_W-1:0] info_next,
+    input logic                                     request_push,
+    input decide_op_e                               request_op,
+    input logic       [                   PI_W-1:0] request_pi,
+    input logic                                     pi_load,
+    input logic       [                    K_W-1:0] pi_index,
+    input logic       [                   PI_W-1:0] pi_value,
+    input logic                                     target_rate0,
+    input logic                                     target_leaf,
+    input logic                                     target_rate1,
 
     // Code tables and channel buffer
     input logic                           code_valid,
@@ -441,6 +447,37 @@ module hfs_core_checker
       decide_valid && decide_ready && (decide_op == DEC_END) && !stopped
       |-> info_next == k_len + K_W'(1));
 
+  // The interleaver lookup is exact only below K, and the sequencer holds the
+  // value of the index after the last leaf it served. Each lookup it loads is
+  // kept here with its index, and a leaf or rate-1 bit must take that value
+  // from an index below K.
+  logic [ K_W-1:0] held_pi_index;
+  logic [PI_W-1:0] held_pi_value;
+
+  // Index 0 is on the port only in the sequencer's prep cycle, which loads the
+  // first value, and between reset and the first decode. The prep state is not
+  // bound instead, because a bound reference to the sequencer's enum makes the
+  // L_MAX = 2 build of Verilator 5.052 crash.
+  always_ff @(posedge clk) begin
+    if (pi_load || (pi_index == '0)) begin
+      held_pi_index <= pi_index;
+      held_pi_value <= pi_value;
+    end
+  end
+
+  a_pi_index_below_k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_push && ((request_op == DEC_INFO) || (request_op == DEC_BIT))
+      |-> (request_pi == held_pi_value) && (held_pi_index < k_len))
+  else
+    $error(
+        "Pi %0d taken, looked up as %0d at index %0d with K = %0d",
+        request_pi,
+        held_pi_value,
+        held_pi_index,
+        k_len
+    );
+
   // ==========================================================================
   // Code tables and channel buffer
   // ==========================================================================
@@ -543,6 +580,12 @@ bind hfs_scl_core hfs_core_checker #(
     .queue_store   (u_sequencer.store),
     .queue_count   (u_sequencer.queue_count),
     .info_next     (u_sequencer.info_next),
+    .request_push  (u_sequencer.push),
+    .request_op    (u_sequencer.push_request.op),
+    .request_pi    (u_sequencer.push_request.pi),
+    .pi_load       (u_sequencer.consume_pi),
+    .pi_index      (code.info_index),
+    .pi_value      (code.pi),
     .target_rate0  (target_rate0),
     .target_leaf   (target_leaf),
     .target_rate1  (target_rate1),
