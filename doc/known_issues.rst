@@ -80,8 +80,8 @@ is known to fail.
        They were not proved equivalent with eqy. The reasons are in the table. The
        table holds 32 rows. The 30 rows of the first draw kept their lines when the
        CORESET store moved into the LLR macros, and a second draw added two in the
-       bank array. Row m21 was moved by hand to another control line when the
-       interleaver table was rewritten.
+       bank array. Row m21 left the table when the interleaver table was rewritten and
+       its line went away, and a third draw added m33 in rate recovery.
    * - Coverage holes
      - Four line points are not reached. Three are wait arms of the sequencer that its
        present operation timing never takes, and one is an ``else`` of the scheduler's PBCH
@@ -137,8 +137,9 @@ is known to fail.
    * - Interleaver lookup past K
      - The code constructor's interleaver lookup is exact only for an information
        index below K. The decode core looks one index ahead, so after the last
-       information leaf it reads index K and never uses the value. No assertion checks
-       that a value in use came from an index below K.
+       information leaf it reads index K and never uses the value. The core checker
+       asserts that every value taken by an information leaf or a rate-1 bit is the one
+       looked up, at an index below K (``a_pi_index_below_k``).
    * - Rate-recovery margin in the rate bench
      - A level-16 fill takes 112 to 115 cycles in the rate bench, not counting denied
        cycles, against the bench's own limit of 120, because the fetch and capture
