@@ -312,6 +312,15 @@ checker is bound in the rate and top-level benches.
   of a double step is pending (``a_no_capture_while_pending``), and the second write
   cycle has the write stage to itself (``a_second_write_alone``).
 
+Four one-line faults of the two-cycle write were applied to copies of the tree with the
+rate checker removed: no gap after a double step, a double mark from the group number
+alone, late quads never written, and no step ever marked double. Each was stopped by
+``a_write_once`` or ``a_fill_complete`` in ``rate/small_codes.1`` and
+``top/chan_columns.1``, and with every assertion switched off
+(``+verilator+noassert``) both tests still failed each fault on a data mismatch against
+the model. ``top/contention.1`` passed under all four, because its candidates all have
+N = 512.
+
 5 Coverage
 ==========
 
