@@ -307,6 +307,8 @@ checker is bound in the rate and top-level benches.
   earlier quad of the step (``a_double_mark_matches``), only at N = 128 and 256
   (``a_double_small_codes``), and only when it combines no repeated copies
   (``a_double_has_one_copy``).
+- No two quads that share a column are written in the same cycle
+  (``a_column_once``).
 - The fetch register is empty in the cycle after a double step leaves it
   (``a_gap_after_double``). No step reaches the write registers while the second half
   of a double step is pending (``a_no_capture_while_pending``), and the second write

@@ -14,14 +14,16 @@ module hfs_rate_checker
     input logic fetch_free,
 
     // Select and write stages
-    input logic                   select_valid,
-    input logic                   select_double,
-    input logic [CHAN_GROUPS-1:0] late_of_quad,
-    input logic                   write_valid,
-    input logic                   write_first,
-    input logic                   write_last,
-    input logic                   write_double,
-    input logic                   write_second,
+    input logic                        select_valid,
+    input logic                        select_double,
+    input logic [CHAN_GROUPS-1:0]      late_of_quad,
+    input logic                        write_valid,
+    input logic                        write_first,
+    input logic                        write_last,
+    input logic                        write_double,
+    input logic                        write_second,
+    input logic [CHAN_GROUPS-1:0][1:0] write_column,
+    input logic [CHAN_GROUPS-1:0]      write_late,
 
     // Code size
     input logic [N_LOG2_W-1:0] n_log2
@@ -30,6 +32,25 @@ module hfs_rate_checker
   // ==========================================================================
   // Two-cycle steps
   // ==========================================================================
+
+  // Two quads that share a column go in different write cycles
+  logic column_shared;
+
+  always_comb begin
+    column_shared = 1'b0;
+    for (int first = 0; first < CHAN_GROUPS; first++) begin
+      for (int second = first + 1; second < CHAN_GROUPS; second++) begin
+        if (write_column[first] == write_column[second]
+            && write_late[first] == write_late[second]) begin
+          column_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_column_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_valid && write_last) || write_second |-> !column_shared);
 
   a_gap_after_double :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,5 +93,7 @@ bind hfs_rate_recovery hfs_rate_checker u_rate_checker (
     .write_last   (write_last),
     .write_double (write_double),
     .write_second (write_second),
+    .write_column (write_column),
+    .write_late   (write_late),
     .n_log2       (n_log2)
 );
