@@ -96,10 +96,9 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.55
 export MACRO_PLACE_HALO   = 2 2
 
-# The channel buffer is flops and wide AND-OR row reads, whose pins crowd M2.
-# At the common density its detailed routing stalled near 11,600 end-of-line
-# and spacing violations on M2, so its piece is spread out and its cells get
-# a site of space on each side.
+# The channel buffer is 4,096 flops and their row-read multiplexers, whose
+# pins crowd M2, so its piece is spread out and its cells get a site of space
+# on each side.
 ifeq ($(HFS_PIECE),chan)
   export CORE_UTILIZATION                   = 30
   export PLACE_DENSITY                      = 0.40
