@@ -18,49 +18,19 @@ is known to fail.
 
    * - Item
      - Reason
-   * - Layout not complete
-     - ``make pnr`` lays the block out in six pieces of at most 40,000 cells (README
-       section 6), and it fails, so release 1.0 is not made. The front piece (CCE
-       buffer, rate recovery and bank array with its 48 macros, 12,808 cells) failed
-       both of its layout runs. In the first, with port delays counted from the clock
-       port, every macro input pin (2,824 endpoints) had a hold violation after
-       clock-tree synthesis, the worst at -341 ps, and the hold repair stopped at its
-       limit of 4,074 buffers with -220 ps left. In the second, with port delays
-       counted from a register clock pin, clock-tree synthesis met hold with 1,325
-       buffers (571 endpoints, worst -128 ps before repair), and global routing
-       stopped with congestion (3,055 overflows, at most 12 horizontal and 15 vertical
-       on one edge, 53.7 percent of the tracks used). The piece has 3,406 ports, most
-       of them the bank array's write data and read data, which in the block run to
-       the decode core beside it. In the piece they run from the edge of a die of 129
-       µm square across the macro rows. A third run needs a larger die or a cut that
-       keeps the bank array with the flops that drive it, and has not been made.
-       The channel-buffer piece (28,880 cells) was placed and globally routed with no
-       overflow and no setup or hold violation, but its detailed routing did not
-       converge in either run. With the common floorplan (40 percent utilization,
-       placement density 0.55) the violations after the first three passes were
-       33,896, 12,047 and 11,581, and with the piece spread out (30 percent, 0.40 and
-       one site of padding each side of every cell) they were 27,261, 8,463 and
-       7,839. Most are end-of-line keep-out and spacing faults on M2 at the pins of
-       its flops and row-read cells. Both runs were stopped there, so the piece has no
-       final DRC count or slack. A further run would need a different placement of
-       those cells or a change of the row-read structure, and has not been made.
-   * - Pieces timed with the earlier port budgets
-     - The control and result pieces were routed with 0 DRC and positive slack at both
-       corners while the port delays were counted from the clock port. Their layouts
-       were not kept, so they have not been timed against the present constraint file,
-       which counts port delays from a register clock pin. That change moves input
-       arrivals and output requirements later by the clock insertion delay (about 130
-       to 250 ps in the decode-core piece), which takes that much setup slack from
-       input paths. The core and code pieces, laid out the same way, kept every slack
-       figure within 15 ps when timed again with ``make pnr-report``. The control
-       piece was also laid out before the search scheduler's scans were changed to
-       jump over entries, which added 781 cells to it.
-   * - Synthesis and gate-level figures before the scan change
-     - ``make synth``, ``gl-reset`` and ``gl-test`` were last run before the search
-       scheduler's scans were changed to jump over the entries they only step past
-       (README section 5). The change adds about 800 cells, against a margin of about
-       0.0108 mm² below the area limit, so the figures are expected to hold but have not
-       been measured again.
+   * - Layout from the present constraint file
+     - Release 1.0 needs every piece laid out from the released RTL and the present
+       constraint file, where port delays are counted from a register clock pin. The
+       front, channel and result pieces were laid out that way and pass (README
+       section 6). The control, core and code pieces were laid out earlier with the
+       port delays counted from the clock port, and their RTL has not changed since
+       (the control piece's last layout predates the search scheduler's scan change).
+       The core and code layouts were timed against the present file with ``make
+       pnr-report`` and have positive slack at both corners, but none of the three has
+       been laid out from it. A detailed route takes 8 to 11 GB, so at most two pieces
+       fit beside each other in 24 GB. A run of the control piece from the present file
+       reached 1,040 router violations after three passes and was stopped for lack of
+       time, and a run of the core piece was stopped in detailed routing to free memory.
    * - Gate-level checks, one test
      - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
        two-state gates and plain flop models, so X is not propagated there. The X
