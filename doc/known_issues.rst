@@ -21,16 +21,14 @@ is known to fail.
    * - Layout from the present constraint file
      - Release 1.0 needs every piece laid out from the released RTL and the present
        constraint file, where port delays are counted from a register clock pin. The
-       front, channel and result pieces were laid out that way and pass (README
-       section 6). The control, core and code pieces were laid out earlier with the
-       port delays counted from the clock port, and their RTL has not changed since
-       (the control piece's last layout predates the search scheduler's scan change).
-       The core and code layouts were timed against the present file with ``make
-       pnr-report`` and have positive slack at both corners, but none of the three has
-       been laid out from it. A detailed route takes 8 to 11 GB, so at most two pieces
-       fit beside each other in 24 GB. A run of the control piece from the present file
-       reached 1,040 router violations after three passes and was stopped for lack of
-       time, and a run of the core piece was stopped in detailed routing to free memory.
+       control, result, front and channel pieces were laid out that way and pass
+       (README section 6). The core and code pieces were laid out earlier with the port
+       delays counted from the clock port, and their RTL has not changed since. Their
+       layouts were timed against the present file with ``make pnr-report`` and have
+       positive slack at both corners, but neither has been laid out from it. A detailed
+       route takes 8 to 11 GB, so at most two pieces fit beside each other in 24 GB, and
+       a run of the core piece was stopped in detailed routing to free memory for the
+       control piece.
    * - Gate-level checks, one test
      - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
        two-state gates and plain flop models, so X is not propagated there. The X
