@@ -1,15 +1,15 @@
 # ----------------------------------------------------------------------------
-# hfs_search_scheduler.sby : search scheduler bounded check and reachability
+# hfs_search_scheduler.sby : search scheduler proof and reachability
 # ----------------------------------------------------------------------------
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-timeout 600
-bmc: mode bmc
-bmc: depth 26
+timeout 300
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
