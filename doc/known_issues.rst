@@ -39,9 +39,11 @@ is known to fail.
        N = 32 with the outcome taken in the cycle it is offered. A decode whose outcome
        the result builder holds, and larger N, are covered only by the core-checker
        assertions in simulation, not by the proof.
-   * - Scheduler proof bounded
-     - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
-       depth of 26 cycles with at most three descriptors. A full proof did not finish.
+   * - Scheduler proof scope
+     - ``hfs_search_scheduler/prove`` closes at k = 2 for jobs of up to 9 descriptors
+       in the full 48-entry scheduler. Longer jobs are checked only by the checker's
+       assertions in the tests, because at 48 descriptors the induction step did not
+       finish in 15 minutes.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).

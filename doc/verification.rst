@@ -376,10 +376,11 @@ Unit                        Properties                                          
 ``hfs_regs``                ``pready``, every ``pslverr`` cause, locks,         k-induction, k = 6
                             commands, W1C with the event winning, registered
                             ``irq``
-``hfs_search_scheduler``    one record per descriptor in order, budget,         bounded check to
-                            hypotheses in queue order and in step for both      depth 26, at most
-                            consumers, take and hold, progress within           3 descriptors
-                            4·count + 8 cycles
+``hfs_search_scheduler``    one record per descriptor in order, members of a    k-induction, k = 2
+                            hypothesis placed together, budget, hypotheses in
+                            queue order and in step for both consumers, take
+                            and hold, progress within 4·count + 8 cycles, for
+                            jobs of up to 9 descriptors
 ``hfs_ownership``           every LLR and partial-sum row of                    proof by abc pdr
                             ``hfs_sc_datapath`` and ``hfs_psum_network`` is
                             written only while the writing lane alone
@@ -394,8 +395,45 @@ Unit                        Properties                                          
                             specification's bound scaled to N = 32 is 311)
 ==========================  ==================================================  ===================
 
-The scheduler is checked to a bounded depth because a full proof did not finish in
-10 minutes.
+The scheduler harness closes its induction with a model of the search rules of the
+interface specification (section 7). From the queue as the scheduler classified it, the
+model finds the first member of every hypothesis, the hypotheses within the budget and
+the position at which each descriptor's record belongs. The invariants tie the issue
+scan's position, covered set and count, and the record scan's position, covered set,
+count and pending members, to that model, and they give the set of records ordered so
+far, with the command in flight as the latest of them and the last record taken as the
+latest of those accepted. Progress rests on a potential that falls in every cycle in
+which the consumers are ready and the builder is drained whenever it can be. It allows
+four cycles for each position left to the issue scan, and two for each position plus one
+for each record left to the record scan. The same rules are concurrent assertions of
+``hfs_search_scheduler_checker`` (``a_record_state_legal`` to ``a_job_potential``), so
+they hold in every test.
+
+The proof covers jobs of up to 9 descriptors in the scheduler with its full queue of
+48, and the queue entries past the ninth are zero. Three descriptors are the least at
+which two members of one hypothesis meet a third descriptor under the budget, and nine
+put a member in the second group of eight of the lowest-member search. The harness
+assumes that START comes only while idle and with a valid configuration, that the
+configuration and the queue stay steady through a job, that the CORESET loads only while
+the buffer is free and not held, and that the builder is not drained in the cycle after
+it accepts a command. In ``make formal``, two tasks at a time, the prove task took 42 s
+and the cover task 51 s. At 17 descriptors the proof took 200 s, and at 48 the induction
+step did not finish in 15 minutes.
+
+Planted one-line faults in a copy of the scheduler were run against the proof. Each of
+the five below leaves the induction undecided, so the task fails. A bounded run of the
+original properties alone from reset then gives the failing trace named in the table,
+at 9 descriptors within 20 cycles, or for the last fault at 2 descriptors within 24.
+
+=================================================  =====================================
+Fault                                              Failing trace
+=================================================  =====================================
+Record scan does not mark a placed member covered  a descriptor gets a second record
+Issue scan stops only past ``BUDGET``              one hypothesis more than the budget
+Lowest-member search never picks bit 0 of a group  members out of index order
+Issue leaves its wait when the constructor takes   the consumers fall out of step
+Record scan stays at a covered position            the job outlives 4·count + 8 cycles
+=================================================  =====================================
 
 The ownership harness drives the pointer logic with free inputs, so it covers orders of
 operations that no test reaches. Its rules on the inputs (operations are runs of rows of
