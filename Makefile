@@ -445,13 +445,15 @@ $(foreach unit_task,$(FORMAL_TASKS), \
 # tree under $(BUILD)/mutants/<id>/ and run there against its test. A
 # Verilator build compiles two files at a time, so the runner starts at most
 # half of JOBS builds at once. A row keeps only its logs once it has a result,
-# because 33 kept builds take about 7.5 GB.
+# because 33 kept builds take about 7.5 GB. A row whose test is eqy/<id> runs
+# the proof dv/mutants/eqy/<id>.eqy and its controls instead of a test.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_JOBS  := $(JOBS)
+EQY          := eqy
 
 .PHONY: mutants
 
 mutants:
 	python3 dv/mutants/mutants.py run --table $(MUTANT_TABLE) \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --eqy $(EQY)

@@ -10,9 +10,11 @@ Usage:
   mutants.py candidates [--files ...]
   mutants.py check     --table T
   mutants.py relocate  --table T [--write]
-  mutants.py run       --table T [--build DIR] [--jobs N] [--only ID ...]
+  mutants.py run       --table T [--build DIR] [--jobs N] [--only ID ...] [--eqy EQY]
 
 Every mutant is applied to its own copy of the tree, never to the tree itself.
+A row whose test is eqy/<name> is proved equivalent by dv/mutants/eqy/<name>.eqy
+instead of being run.
 """
 
 import argparse
@@ -38,6 +40,12 @@ CLASSES = ("control", "datapath")
 NO_TEST = "-"
 NO_WAIVER = "-"
 MAX_WAIVERS = 2
+
+# Equivalence proofs and their planted differences
+PROOF_PREFIX = "eqy/"
+PROOF_FOLDER = "dv/mutants/eqy"
+CONTROL_TABLE = f"{PROOF_FOLDER}/controls.tsv"
+CONTROL_COLUMNS = ("proof", "file", "line", "old", "new")
 
 # ============================================================================
 # Tokens
@@ -656,8 +664,52 @@ TABLE_BANNER = [
     "# Every row is a deliberate bug in a test copy of the tree. The runner applies",
     "# it to build/mutants/<id>/ only and never to the design sources.",
     "# Columns are separated by tabs. old and new are the whole line without its",
-    "# indentation, and a waiver of - means none.",
+    "# indentation, and a waiver of - means none. A test of eqy/<id> names the",
+    "# proof in dv/mutants/eqy that shows the mutant equivalent.",
 ]
+
+
+def is_proof(test):
+    return test.startswith(PROOF_PREFIX)
+
+
+def proof_name(test):
+    return test[len(PROOF_PREFIX):]
+
+
+def load_controls(root=ROOT):
+    """Planted differences by proof name, and the format errors of their table."""
+    path = root / CONTROL_TABLE
+    controls = {}
+    errors = []
+    if not path.is_file():
+        return controls, errors
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        if tuple(fields) == CONTROL_COLUMNS:
+            continue
+        if len(fields) != len(CONTROL_COLUMNS) or not fields[2].isdigit():
+            errors.append(f"{CONTROL_TABLE}:{number}: {len(CONTROL_COLUMNS)} fields expected "
+                          f"with a line number")
+            continue
+        control = dict(zip(CONTROL_COLUMNS, fields))
+        control["line"] = int(control["line"])
+        controls.setdefault(control["proof"], []).append(control)
+    return controls, errors
+
+
+def line_problem(change, root=ROOT):
+    """Why a change of file, line and old text no longer applies, or None."""
+    path = root / change["file"]
+    if not path.is_file():
+        return f"{change['file']} is missing"
+    lines = path.read_text().splitlines()
+    if change["line"] < 1 or change["line"] > len(lines) or \
+            lines[change["line"] - 1].strip() != change["old"]:
+        return f"{change['file']}:{change['line']} no longer reads {change['old']!r}"
+    return None
 
 
 def check_rows(table, root=ROOT):
@@ -665,6 +717,8 @@ def check_rows(table, root=ROOT):
     errors = []
     seen = set()
     waivers = 0
+    controls, control_errors = load_controls(root)
+    errors += [(None, text) for text in control_errors]
     for row in table.rows:
         where = row["id"]
         if not re.fullmatch(r"m\d+", row["id"]):
@@ -684,6 +738,18 @@ def check_rows(table, root=ROOT):
             errors.append((where, f"empty waiver, use {NO_WAIVER} for none"))
         if row["waiver"] != NO_WAIVER:
             waivers += 1
+        if is_proof(row["test"]):
+            name = proof_name(row["test"])
+            if not (root / PROOF_FOLDER / f"{name}.eqy").is_file():
+                errors.append((where, f"{PROOF_FOLDER}/{name}.eqy is missing"))
+            if not controls.get(name):
+                errors.append((where, f"proof {name} has no row in {CONTROL_TABLE}"))
+            for control in controls.get(name, []):
+                problem = line_problem(control, root)
+                if problem:
+                    errors.append((where, f"control: {problem}"))
+                elif (control["file"], control["line"]) == (row["file"], row["line"]):
+                    errors.append((where, "control is on the mutant's own line"))
         path = root / row["file"]
         if not path.is_file():
             errors.append((where, f"{row['file']} is missing"))
@@ -1042,6 +1108,8 @@ class Runner:
     # A Verilator build compiles two files at a time (-j 2 in the flags).
     BUILD_WEIGHT = 2
     RUN_PRIORITY = 1e6
+    PROOF_JOBS = 2
+    PROOF_LIMIT = 900
 
     def __init__(self, arguments, table):
         self.table = table
@@ -1054,6 +1122,8 @@ class Runner:
         self.flags = ""
         self.build_folder = "build"
         self.baseline = {}
+        self.eqy = arguments.eqy
+        self.controls = {}
 
     # Snapshot and baseline
 
@@ -1062,6 +1132,7 @@ class Runner:
         # from one snapshot.
         self.names = tree_files()
         copy_tree(ROOT, self.tree, self.names)
+        self.controls = load_controls(self.tree)[0]
         self.flags = make_variable(self.tree, "VERILATOR_FLAGS")
         self.build_folder = make_variable(self.tree, "BUILD") or "build"
         return set(make_variable(self.tree, "TESTS").split())
@@ -1142,31 +1213,39 @@ class Runner:
 
     # One mutant
 
-    def apply(self, row, folder):
-        path = folder / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        index = row["line"] - 1
-        original = lines[index]
-        if original.strip() != row["old"]:
-            return f"line reads {original.strip()!r}"
-        indent = original[:len(original) - len(original.lstrip())]
-        ending = original[len(original.rstrip("\r\n")):]
-        lines[index] = indent + row["new"] + ending
+    def apply(self, row, folder, extra=()):
+        """Write the row's line, and any further changes, into the copy."""
+        changes = [row, *extra]
+        for change in changes:
+            path = folder / change["file"]
+            lines = path.read_text().splitlines(keepends=True)
+            index = change["line"] - 1
+            original = lines[index]
+            if original.strip() != change["old"]:
+                return f"line reads {original.strip()!r}"
+            indent = original[:len(original) - len(original.lstrip())]
+            ending = original[len(original.rstrip("\r\n")):]
+            lines[index] = indent + change["new"] + ending
 
-        # The copy's files are links to the snapshot, so the link is broken
-        # before the write, or the fault would land in every copy.
-        path.unlink()
-        path.write_text("".join(lines))
+            # The copy's files are links to the snapshot, so the link is broken
+            # before the write, or the fault would land in every copy.
+            path.unlink()
+            path.write_text("".join(lines))
 
-        # The copy must differ from the snapshot in exactly this line.
-        changed = [number for number, (before, after) in enumerate(
-            zip((self.tree / row["file"]).read_text().splitlines(),
-                path.read_text().splitlines()), 1) if before != after]
-        if changed != [row["line"]]:
-            return f"copy differs on lines {changed}"
-        diff = subprocess.run(["diff", "-u", str(self.tree / row["file"]), str(path)],
-                              capture_output=True, text=True)
-        (folder / "mutant.diff").write_text(diff.stdout)
+        # The copy must differ from the snapshot in exactly these lines.
+        expected = {}
+        for change in changes:
+            expected.setdefault(change["file"], set()).add(change["line"])
+        diffs = []
+        for file, numbers in sorted(expected.items()):
+            changed = {number for number, (before, after) in enumerate(
+                zip((self.tree / file).read_text().splitlines(),
+                    (folder / file).read_text().splitlines()), 1) if before != after}
+            if changed != numbers:
+                return f"copy differs on lines {sorted(changed)}"
+            diffs.append(subprocess.run(["diff", "-u", str(self.tree / file), str(folder / file)],
+                                        capture_output=True, text=True).stdout)
+        (folder / "mutant.diff").write_text("".join(diffs))
         return None
 
     def compiled(self, folder, row):
@@ -1236,6 +1315,96 @@ class Runner:
             return "crashed", last
         return "killed", failing_line(lines)
 
+    # Equivalence proofs
+
+    def run_proof(self, row):
+        """Prove the mutant equivalent, then show that every control fails."""
+        name = proof_name(row["test"])
+        folder = self.build / row["id"]
+        verdict = self.prove_copy(row, folder, name, ())
+        if verdict[0] != "PASS":
+            status, _, note = verdict
+            return {"STALE": "stale", "FAIL": "not proved"}.get(status, "undecided"), note
+        notes = [f"eqy {verdict[1]:.0f} s, {verdict[2]}"]
+        if not self.controls.get(name):
+            return "control missed", f"proof {name} has no row in {CONTROL_TABLE}"
+        for number, control in enumerate(self.controls[name], 1):
+            folder = self.build / f"{row['id']}_control{number}"
+            status, seconds, note = self.prove_copy(row, folder, name, [control])
+            where = f"control {control['file']}:{control['line']}"
+            if status == "STALE":
+                return "stale", f"{where}: {note}"
+            if status != "FAIL":
+                return "control missed", f"{where} gave {status}: {note}"
+            notes.append(f"{where} fails in {seconds:.0f} s")
+        return "equivalent", ", ".join(notes)
+
+    def prove_copy(self, row, folder, name, extra):
+        """Status, seconds and note of the proof on a mutated copy."""
+        copy_tree(self.tree, folder, self.names, link=True)
+        work = folder / "eqy"
+        keep = ["mutant.diff", "eqy.log", "eqy/run/logfile.txt"]
+        try:
+            problem = self.apply(row, folder, extra)
+            if problem:
+                return "STALE", 0.0, problem
+
+            # eqy reads gold and gate by these names, see the .eqy files.
+            work.mkdir()
+            (work / "gold").symlink_to(self.tree)
+            (work / "gate").symlink_to(folder)
+            command = [self.eqy, "-f", "-j", str(self.PROOF_JOBS), "-d", "run",
+                       f"gold/{PROOF_FOLDER}/{name}.eqy"]
+            weight = self.slots.acquire(self.PROOF_JOBS, self.RUN_PRIORITY)
+            try:
+                expired, seconds, code = run_limited(command, work, self.PROOF_LIMIT,
+                                                     folder / "eqy.log")
+            finally:
+                self.slots.release(weight)
+            if expired:
+                return "TIMEOUT", seconds, f"eqy stopped after {self.PROOF_LIMIT} s"
+            status, note = proof_result(work / "run", code, folder / "eqy.log")
+
+            # The trace of a counterexample outlives the copy.
+            for path in (work / "run" / "strategies").glob("*/*/status"):
+                if path.read_text().split()[:1] == ["FAIL"]:
+                    keep += [found.relative_to(folder) for found in path.parent.rglob("*")
+                             if found.is_file() and (found.name == "logfile.txt"
+                                                     or found.suffix in (".vcd", ".v"))]
+            return status, seconds, note
+        finally:
+            for link in ("gold", "gate"):
+                if (work / link).is_symlink():
+                    (work / link).unlink()
+            prune(folder, keep)
+
+
+def proof_result(run, code, log):
+    """PASS, FAIL or UNKNOWN for an eqy run, with a note on its partitions.
+
+    PASS needs eqy's own PASS and a PASS for every listed partition. FAIL
+    needs a counterexample in some partition. Anything else is UNKNOWN.
+    """
+    listed = []
+    if (run / "partition.list").is_file():
+        listed = [line.split()[1] for line in (run / "partition.list").read_text().splitlines()
+                  if line.strip()]
+    statuses = {}
+    for path in run.glob("strategies/*/*/status"):
+        words = path.read_text().split()
+        statuses[path.parent.parent.name] = words[0] if words else "ERROR"
+    failed = sorted(name for name, status in statuses.items() if status == "FAIL")
+    proved = [name for name in listed if statuses.get(name) == "PASS"]
+    if code == 0 and (run / "PASS").is_file() and listed and len(proved) == len(listed):
+        return "PASS", f"{len(listed)} partitions proved"
+    if failed:
+        return "FAIL", f"counterexample in {' '.join(failed)}"
+    if not listed:
+        return "UNKNOWN", failure_cause([log, run / "logfile.txt"], code or None)
+    open_partitions = [name for name in listed if statuses.get(name) != "PASS"]
+    return "UNKNOWN", (f"{len(open_partitions)} of {len(listed)} partitions not proved: "
+                       f"{' '.join(open_partitions[:3])}")
+
 
 def failing_line(lines):
     """The line of a test log that tells why the test failed."""
@@ -1289,7 +1458,8 @@ def command_run(arguments):
                 for where, text in check_rows(table, runner.tree)
                 if where is None or where in selected]
     for row in rows:
-        if row["test"] != NO_TEST and row["test"] not in known_tests:
+        if row["test"] != NO_TEST and not is_proof(row["test"]) \
+                and row["test"] not in known_tests:
             problems.append(f"{row['id']}: test {row['test']} is not in the Makefile's TESTS")
     for problem in problems:
         print(f"mutants: {problem}")
@@ -1298,9 +1468,11 @@ def command_run(arguments):
     pending = [row for row in rows if row["test"] == NO_TEST]
     for row in pending:
         results[row["id"]] = ("pending", "no test yet")
+    proofs = [row for row in rows if is_proof(row["test"])]
     runnable = [row for row in rows if row["test"] != NO_TEST and row["test"] in known_tests]
     for row in rows:
-        if row["test"] != NO_TEST and row["test"] not in known_tests:
+        if row["test"] != NO_TEST and not is_proof(row["test"]) \
+                and row["test"] not in known_tests:
             results[row["id"]] = ("error", "unknown test")
 
     # Each bench is built once unmutated and its tests timed. The mutants of a
@@ -1312,7 +1484,7 @@ def command_run(arguments):
     copy_tree(runner.tree, base, runner.names, link=True)
     print(f"mutants: baseline of {len(benches)} benches in {base}, "
           f"{runner.jobs} slots", flush=True)
-    threads = len(benches) + len(runnable)
+    threads = len(benches) + len(runnable) + len(proofs)
     with concurrent.futures.ThreadPoolExecutor(max(1, threads)) as pool:
         baselines = {
             pool.submit(runner.bench_baseline, base, bench,
@@ -1324,6 +1496,10 @@ def command_run(arguments):
         runner.slots.open()
         mutants = {}
         waiting = set(baselines)
+        for row in proofs:
+            future = pool.submit(runner.run_proof, row)
+            mutants[future] = row
+            waiting.add(future)
         while waiting:
             done, waiting = concurrent.futures.wait(
                 waiting, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -1370,17 +1546,21 @@ def report(rows, results, build, problems):
     killed = len(counts.get("killed", []))
     survived = len(counts.get("survived", [])) + len(counts.get("waived", []))
     print()
-    for result in ("waived", "build error", "timeout", "crashed", "not compiled", "stale",
+    for result in ("equivalent", "waived", "not proved", "undecided", "control missed",
+                   "build error", "timeout", "crashed", "not compiled", "stale",
                    "baseline fails", "error", "pending"):
         if result in counts:
             print(f"{result}: {' '.join(counts[result])}")
-    print(f"{killed} killed, {survived} survived")
+    equivalent = len(counts.get("equivalent", []))
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived")
 
-    # Every row that ran must be killed or a waived survivor.
-    failing = [item[0] for item in table if item[5] not in ("killed", "waived", "pending")]
+    # Every row that ran must be killed, proved equivalent or a waived survivor.
+    failing = [item[0] for item in table
+               if item[5] not in ("killed", "equivalent", "waived", "pending")]
     ran = [item for item in table if item[5] != "pending"]
     if problems or failing or not ran:
-        reason = "no mutant ran" if not ran else f"{len(failing)} rows neither killed nor waived"
+        reason = "no mutant ran" if not ran else \
+            f"{len(failing)} rows neither killed, proved equivalent nor waived"
         if problems:
             reason += f", {len(problems)} table problems"
         print(f"mutants: FAILED ({reason})")
@@ -1425,6 +1605,7 @@ def main():
     command.add_argument("--run-timeout", type=float, default=0,
                          help="seconds per test run, default ten times the baseline")
     command.add_argument("--only", nargs="+")
+    command.add_argument("--eqy", default="eqy", help="eqy command for the proof rows")
 
     arguments = parser.parse_args()
     os.chdir(ROOT)
