@@ -42,14 +42,6 @@ is known to fail.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
-   * - Two mutants waived
-     - m01 and m11 change the reset value of a register that is always loaded before
-       it is read (the CCE buffer's read alignment and the sequencer's decided bits).
-       They were not proved equivalent with eqy. The reasons are in the table. The
-       table holds 32 rows. The 30 rows of the first draw kept their lines when the
-       CORESET store moved into the LLR macros, and a second draw added two in the
-       bank array. Row m21 left the table when the interleaver table was rewritten and
-       its line went away, and a third draw added m33 in rate recovery.
    * - Coverage holes
      - Four line points are not reached. Three are wait arms of the sequencer that its
        present operation timing never takes, and one is an ``else`` of the scheduler's PBCH

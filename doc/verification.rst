@@ -428,7 +428,20 @@ m21 left the table when its line in the interleaver table went away, and a third
 over the rewritten rate recovery and channel buffer added m33 in control logic. Each is
 applied to its own copy of the tree and run against the test named in its row. A build
 error or a time-out is not counted as a kill. At most two survivors may be waived, each
-with its reason in the table.
+with its reason in the table, and no row is waived at present.
+
+Rows m01 and m11 change the reset value of a register whose value cannot reach a port
+(the CCE buffer's read alignment and the sequencer's decided bits). They are proved
+equivalent with eqy instead of being run. Each proof compares the whole unit, with its
+interfaces on flat ports, against the unmutated unit. It shows that every output bit of
+the mutant equals the original's in every cycle in which the original's bit is known,
+for any inputs and any power-up state of the mutant. The original's flops start
+unknown, so its outputs become known only through reset. No rule on the inputs is
+assumed. Every partition of a proof is closed by ABC's PDR, which is unbounded. A
+planted change that exposes the mutated register is then applied on top of the mutant,
+and the same proof must give a counterexample, or the row fails. The claim, the
+matching and the controls are given in Mutation testing, section 5. The two proofs and
+their controls add under 100 s to ``make mutants`` at two jobs.
 
 A copy keeps only its logs once its row has a result, so the run holds the objects of
 about half as many builds as it has jobs. A build error is reported with the first
