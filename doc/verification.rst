@@ -441,7 +441,7 @@ assumed. Every partition of a proof is closed by ABC's PDR, which is unbounded. 
 planted change that exposes the mutated register is then applied on top of the mutant,
 and the same proof must give a counterexample, or the row fails. The claim, the
 matching and the controls are given in Mutation testing, section 5. The two proofs and
-their controls add under 100 s to ``make mutants`` at two jobs.
+their controls add about 100 s to ``make mutants`` at two jobs.
 
 A copy keeps only its logs once its row has a result, so the run holds the objects of
 about half as many builds as it has jobs. A build error is reported with the first
