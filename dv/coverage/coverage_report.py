@@ -98,6 +98,15 @@ def read_exclusions(path):
     return rows
 
 
+def matching_lines(lines, text):
+    """Numbers of the lines equal to text. A text that recurs in the file is
+    given as "<line before> \\ <line>", which keeps the lines after that line."""
+    before, _, line_text = text.rpartition(" \\ ")
+    stripped = [line.strip() for line in lines]
+    return {index for index, line in enumerate(stripped, 1)
+            if line == line_text and (not before or (index > 1 and stripped[index - 2] == before))}
+
+
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
@@ -146,7 +155,7 @@ def main():
     for number, file, kind, text, _reason in read_exclusions(args.exclusions):
         source = pathlib.Path(file)
         lines = source.read_text().splitlines() if source.is_file() else []
-        matches = {index for index, line in enumerate(lines, 1) if line.strip() == text}
+        matches = matching_lines(lines, text)
         keys = {key for key in rtl if key[0] == file and key[1] in matches
                 and kind in ("*", key[3])}
         if not keys:
