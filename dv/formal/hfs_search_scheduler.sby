@@ -1,10 +1,11 @@
 # ----------------------------------------------------------------------------
-# hfs_search_scheduler.sby : search scheduler bounded check and reachability
+# hfs_search_scheduler.sby : search scheduler checks, proof and reachability
 # ----------------------------------------------------------------------------
 
 [tasks]
 bmc
 cover
+slot
 
 [options]
 timeout 600
@@ -12,13 +13,23 @@ bmc: mode bmc
 bmc: depth 26
 cover: mode cover
 cover: depth 24
+slot: mode prove
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+slot: abc pdr
 
+# The slot proof keeps only its own property. Its AIG takes no x, so the
+# values of out-of-range part selects are made free.
 [script]
-read_slang --top hfs_search_scheduler_formal hfs_pkg.sv hfs_cfg_if.sv hfs_stream_if.sv hfs_desc_if.sv hfs_hyp_if.sv hfs_record_cmd_if.sv hfs_search_scheduler.sv hfs_search_scheduler_formal.sv
+bmc: read_slang --top hfs_search_scheduler_formal hfs_pkg.sv hfs_cfg_if.sv hfs_stream_if.sv hfs_desc_if.sv hfs_hyp_if.sv hfs_record_cmd_if.sv hfs_search_scheduler.sv hfs_search_scheduler_formal.sv
+cover: read_slang --top hfs_search_scheduler_formal hfs_pkg.sv hfs_cfg_if.sv hfs_stream_if.sv hfs_desc_if.sv hfs_hyp_if.sv hfs_record_cmd_if.sv hfs_search_scheduler.sv hfs_search_scheduler_formal.sv
+slot: read_slang -G SLOT_ONLY=1 --top hfs_search_scheduler_formal hfs_pkg.sv hfs_cfg_if.sv hfs_stream_if.sv hfs_desc_if.sv hfs_hyp_if.sv hfs_record_cmd_if.sv hfs_search_scheduler.sv hfs_search_scheduler_formal.sv
 prep -top hfs_search_scheduler_formal
+slot: flatten
+slot: techmap t:$shiftx t:$shift
+slot: setundef -anyseq
 
 [files]
 rtl/hfs_pkg.sv

@@ -5,7 +5,8 @@
 module hfs_search_scheduler_formal
   import hfs_pkg::*;
 #(
-    parameter int MAX_COUNT = 3
+    parameter int MAX_COUNT = 3,
+    parameter bit SLOT_ONLY = 1'b0
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -283,102 +284,121 @@ module hfs_search_scheduler_formal
   // Properties
   // ==========================================================================
 
-  always_ff @(posedge clk) begin
-    if (started_q && rst_n) begin
-      // Exactly one record per descriptor
-      if (cmd_fire) begin
-        assert (record_cmd.cmd.index < (pbch_job_q ? DESC_IDX_W'(1) : count));
-        assert (!seen_q[SLOT_W'(record_cmd.cmd.index)]);
-        assert (record_cmd.cmd.pbch == pbch_job_q);
-      end
-      if (cfg.job_done) begin
-        assert (seen_q == expected);
-      end
-
-      // Records by position, members of a position in index order
-      if (cmd_fire) begin
-        if (record_cmd.cmd.kind == CMD_MEMBER) begin
-          assert (position <= record_cmd.cmd.index);
-        end else begin
-          assert (position == record_cmd.cmd.index);
+  if (!SLOT_ONLY) begin : g_job_properties
+    always_ff @(posedge clk) begin
+      if (started_q && rst_n) begin
+        // Exactly one record per descriptor
+        if (cmd_fire) begin
+          assert (record_cmd.cmd.index < (pbch_job_q ? DESC_IDX_W'(1) : count));
+          assert (!seen_q[SLOT_W'(record_cmd.cmd.index)]);
+          assert (record_cmd.cmd.pbch == pbch_job_q);
         end
-        if (any_record_q) begin
-          assert (position >= last_position_q);
-          if (position == last_position_q) begin
-            assert (record_cmd.cmd.index > last_index_q);
+        if (cfg.job_done) begin
+          assert (seen_q == expected);
+        end
+
+        // Records by position, members of a position in index order
+        if (cmd_fire) begin
+          if (record_cmd.cmd.kind == CMD_MEMBER) begin
+            assert (position <= record_cmd.cmd.index);
+          end else begin
+            assert (position == record_cmd.cmd.index);
+          end
+          if (any_record_q) begin
+            assert (position >= last_position_q);
+            if (position == last_position_q) begin
+              assert (record_cmd.cmd.index > last_index_q);
+            end
           end
         end
+
+        // Budget
+        if (busy_q && !pbch_job_q) begin
+          assert (issued_q <= budget);
+        end
+        if (pbch_job_q) begin
+          assert (issued_q <= 6'd1);
+        end
+        if (cfg.job_done && skipped_q) begin
+          assert (issued_q == budget);
+        end
+
+        // Hypotheses issued in queue order, one record group for each
+        if (code_fire) begin
+          assert (hyp_code.hyp.tag < DESC_IDX_W'(MAX_COUNT));
+        end
+        if (code_fire && (issued_q != '0)) begin
+          assert (hyp_code.hyp.tag > last_tag_q);
+        end
+        if (cfg.job_done) begin
+          assert (groups_q == issued_tags_q);
+        end
+
+        // Both consumers get the same hypotheses in the same order
+        assert (!(code_ahead_q && rate_ahead_q));
+        assert (!(code_fire && code_ahead_q) && !(rate_fire && rate_ahead_q));
+        if (rate_fire && code_ahead_q) begin
+          assert (hyp_rate.hyp.tag == code_tag_q);
+        end
+        if (code_fire && rate_ahead_q) begin
+          assert (hyp_code.hyp.tag == rate_tag_q);
+        end
+        if (code_fire && rate_fire) begin
+          assert (hyp_code.hyp == hyp_rate.hyp);
+        end
+
+        // Job end, buffer take and hold
+        if (cfg.job_done) begin
+          assert (busy_q);
+          assert ($past(drained));
+        end
+        if (stream.take) begin
+          assert (busy_q && loaded_q && !stream.hold);
+        end
+        if (stream.hold) begin
+          assert (busy_q);
+        end
+        if (!busy_q) begin
+          assert (!record_cmd.valid && !hyp_code.valid && !hyp_rate.valid && !stream.take);
+        end
+
+        // Progress
+        if (willing_q && stream.hold) begin
+          assert (since_take_q <= job_bound);
+        end
       end
 
-      // Budget
-      if (busy_q && !pbch_job_q) begin
-        assert (issued_q <= budget);
-      end
-      if (pbch_job_q) begin
-        assert (issued_q <= 6'd1);
-      end
-      if (cfg.job_done && skipped_q) begin
-        assert (issued_q == budget);
-      end
-
-      // Hypotheses issued in queue order, one record group for each
-      if (code_fire) begin
-        assert (hyp_code.hyp.tag < DESC_IDX_W'(MAX_COUNT));
-      end
-      if (code_fire && (issued_q != '0)) begin
-        assert (hyp_code.hyp.tag > last_tag_q);
-      end
-      if (cfg.job_done) begin
-        assert (groups_q == issued_tags_q);
-      end
-
-      // Both consumers get the same hypotheses in the same order
-      assert (!(code_ahead_q && rate_ahead_q));
-      assert (!(code_fire && code_ahead_q) && !(rate_fire && rate_ahead_q));
-      if (rate_fire && code_ahead_q) begin
-        assert (hyp_rate.hyp.tag == code_tag_q);
-      end
-      if (code_fire && rate_ahead_q) begin
-        assert (hyp_code.hyp.tag == rate_tag_q);
-      end
-      if (code_fire && rate_fire) begin
-        assert (hyp_code.hyp == hyp_rate.hyp);
-      end
-
-      // Job end, buffer take and hold
-      if (cfg.job_done) begin
-        assert (busy_q);
-        assert ($past(drained));
-      end
-      if (stream.take) begin
-        assert (busy_q && loaded_q && !stream.hold);
-      end
-      if (stream.hold) begin
-        assert (busy_q);
-      end
-      if (!busy_q) begin
-        assert (!record_cmd.valid && !hyp_code.valid && !hyp_rate.valid && !stream.take);
-      end
-
-      // Progress
-      if (willing_q && stream.hold) begin
-        assert (since_take_q <= job_bound);
+      if (started_q && rst_n && $past(rst_n)) begin
+        if ($past(stream.take)) begin
+          assert (stream.hold);
+        end
+        if ($past(stream.hold && !cfg.job_done)) begin
+          assert (stream.hold);
+        end
+        if ($past(cfg.job_done)) begin
+          assert (!stream.hold);
+          assert (!cfg.job_done);
+        end
+        if (!$past(stream.hold) && !$past(stream.take)) begin
+          assert (!stream.hold);
+        end
       end
     end
+  end
 
-    if (started_q && rst_n && $past(rst_n)) begin
-      if ($past(stream.take)) begin
-        assert (stream.hold);
-      end
-      if ($past(stream.hold && !cfg.job_done)) begin
-        assert (stream.hold);
-      end
-      if ($past(cfg.job_done)) begin
-        assert (!stream.hold);
-        assert (!cfg.job_done);
-      end
-      if (!$past(stream.hold) && !$past(stream.take)) begin
-        assert (!stream.hold);
+  // ==========================================================================
+  // PBCH record slot
+  // ==========================================================================
+  // A PBCH job places its one record in the first cycle of its record scan.
+  // The command slot is then always free, because the previous job ended only
+  // after its last command was taken.
+
+  localparam logic [1:0] RECORD_SCAN = 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      if (u_dut.pbch_q && (u_dut.record_state_q == RECORD_SCAN)) begin
+        assert (u_dut.slot_free);
       end
     end
   end

@@ -26,7 +26,8 @@ module hfs_search_scheduler_checker
     input logic                       cmd_ready,
     input rec_cmd_t                   cmd,
     input logic                       drained,
-    input logic                       inc_decoded
+    input logic                       inc_decoded,
+    input logic                       pbch_scan
 );
 
   // ==========================================================================
@@ -160,6 +161,10 @@ module hfs_search_scheduler_checker
   a_pbch_record_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.pbch == pbch_job_q);
 
+  // The PBCH record scan never finds the command slot taken.
+  a_pbch_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pbch_scan |-> !cmd_valid || cmd_ready);
+
   // Only a decoded member closes a hypothesis.
   a_last_member_only_on_members :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,5 +206,6 @@ bind hfs_search_scheduler hfs_search_scheduler_checker u_search_scheduler_checke
     .cmd_ready  (record_cmd.ready),
     .cmd        (record_cmd.cmd),
     .drained    (record_cmd.drained),
-    .inc_decoded(inc_decoded_q)
+    .inc_decoded(inc_decoded_q),
+    .pbch_scan  (pbch_q && (record_state_q == RECORD_SCAN))
 );
