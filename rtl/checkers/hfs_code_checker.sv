@@ -4,7 +4,9 @@
 
 module hfs_code_checker
   import hfs_pkg::*;
-(
+#(
+    parameter int GROUP = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,7 +29,19 @@ module hfs_code_checker
     input logic           mask_done,
     input logic           scan_exhausted,
     input logic [K_W-1:0] info_count,
-    input logic [K_W-1:0] build_k
+    input logic [K_W-1:0] build_k,
+
+    // Leaf types and node lookups
+    input logic                                   build_mode,
+    input logic                                   leaf_write,
+    input logic       [$clog2(N_MAX / GROUP)-1:0] leaf_group,
+    input node_type_e [                GROUP-1:0] leaf_type,
+    input logic       [              STAGE_W-1:0] stage_a,
+    input logic       [               NODE_W-1:0] index_a,
+    input node_type_e                             type_a,
+    input logic       [              STAGE_W-1:0] stage_b,
+    input logic       [               NODE_W-1:0] index_b,
+    input node_type_e                             type_b
 );
 
   // Accept to complete build copy, the specification's construction bound
@@ -94,6 +108,57 @@ module hfs_code_checker
   else $error("hfs_code_checker: code size out of range");
 
   // ==========================================================================
+  // Parity leaves
+  // ==========================================================================
+  // Every table set holds the 24 CRC bits as parity leaves, and every node
+  // above one looks up as mixed. The proof of the walk's end relies on both.
+
+  logic [N_MAX-1:0] build_parity_q;
+  logic [N_MAX-1:0] read_parity_q;
+
+  always_ff @(posedge clk) begin
+    if (build_mode) begin
+      build_parity_q <= '0;
+    end else if (leaf_write) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
+        build_parity_q[int'(leaf_group)*GROUP+lane] <= (leaf_type[lane] == NODE_MIXED);
+      end
+    end
+    if (transfer) begin
+      read_parity_q <= build_parity_q;
+    end
+  end
+
+  function automatic logic parity_below(logic [STAGE_W-1:0] stage, logic [NODE_W-1:0] index);
+    for (int position = 0; position < N_MAX; position++) begin
+      if (read_parity_q[position] && ((position >> stage) == int'(index))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic parity_count_ok;
+  logic parity_node_a;
+  logic parity_node_b;
+
+  assign parity_count_ok = $countones(read_parity_q) == CRC_W;
+  assign parity_node_a   = (stage_a < STAGE_W'(code_log2)) && parity_below(stage_a, index_a);
+  assign parity_node_b   = (stage_b < STAGE_W'(code_log2)) && parity_below(stage_b, index_b);
+
+  parity_leaf_count :
+  assert property (@(posedge clk) disable iff (!rst_n) code_valid |-> parity_count_ok)
+  else $error("hfs_code_checker: table set without %0d parity leaves", CRC_W);
+
+  parity_node_mixed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    code_valid && parity_node_a |-> type_a == NODE_MIXED)
+  else $error("hfs_code_checker: node above a parity leaf not mixed");
+
+  parity_node_mixed_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    code_valid && parity_node_b |-> type_b == NODE_MIXED)
+  else $error("hfs_code_checker: node above a parity leaf not mixed");
+
+  // ==========================================================================
   // Build
   // ==========================================================================
 
@@ -112,7 +177,9 @@ module hfs_code_checker
 
 endmodule
 
-bind hfs_code_constructor hfs_code_checker u_code_checker (
+bind hfs_code_constructor hfs_code_checker #(
+    .GROUP(GROUP)
+) u_code_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .hyp_valid     (hyp.valid),
@@ -129,5 +196,15 @@ bind hfs_code_constructor hfs_code_checker u_code_checker (
     .mask_done     (mask_done),
     .scan_exhausted(scan_exhausted),
     .info_count    (info_count),
-    .build_k       (build_hyp.k_len)
+    .build_k       (build_hyp.k_len),
+    .build_mode    (state == BUILD_MODE),
+    .leaf_write    (leaf_valid),
+    .leaf_group    (leaf_group),
+    .leaf_type     (leaf_type),
+    .stage_a       (code.node_stage_a),
+    .index_a       (code.node_index_a),
+    .type_a        (code.node_type_a),
+    .stage_b       (code.node_stage_b),
+    .index_b       (code.node_index_b),
+    .type_b        (code.node_type_b)
 );

@@ -549,6 +549,11 @@ module hfs_core_checker
   a_queue_behind_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_count != '0) |-> backlog);
 
+  // Every decode waits at a parity leaf for its answer, which drains the queue.
+  a_end_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_END) |-> queue_count == '0);
+
   a_outcome_held_past_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome_valid && (walk_state != WALK_END) |-> backlog);
@@ -586,6 +591,10 @@ module hfs_core_checker
 
   a_fork_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (walk_state == WALK_FORK) |-> fork_ready);
+
+  a_fork_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FORK) |-> 32'(queue_count) < REQUEST_DEPTH);
 
   a_rate1_no_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
