@@ -73,4 +73,5 @@ CORE_TESTS := \
 	core/sweep.1 \
 	core/random.1 \
 	core/random.2 \
-	core/bound.1
+	core/bound.1 \
+	core/holdoff.1

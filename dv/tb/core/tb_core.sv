@@ -156,6 +156,28 @@ module tb_core
     end
   end
 
+  // Walk waits behind a held outcome
+  // A last row is held back when the request queue has no room for the
+  // result it would bring, which happens only while an outcome is held.
+  localparam logic [3:0] WALK_COMPLETE = 4'd10;
+  localparam logic [3:0] WALK_END = 4'd12;
+
+  int unsigned complete_waits;
+  int unsigned end_waits;
+  int unsigned held_claims;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((u_scl_core.u_sequencer.state == WALK_COMPLETE) && !u_scl_core.u_sequencer.walk_over
+          && !u_scl_core.issue_valid)
+        complete_waits <= complete_waits + 1;
+      if ((u_scl_core.u_sequencer.state == WALK_END) && (u_scl_core.u_sequencer.queue_count != '0))
+        end_waits <= end_waits + 1;
+      if (bank.re && u_scl_core.issue_last && !u_scl_core.u_sequencer.room)
+        held_claims <= held_claims + 1;
+    end
+  end
+
   // ==========================================================================
   // Hypotheses
   // ==========================================================================
@@ -539,9 +561,11 @@ module tb_core
   int bound_hypotheses;
   bit bound_check;
 
+  bit ready_hold;
+
   always @(posedge clk) begin
     #2;
-    outcome.ready = ($urandom_range(99) < ready_percent);
+    outcome.ready = !ready_hold && ($urandom_range(99) < ready_percent);
   end
 
   // Selections counted at the path unit, whose instance name is fixed.
@@ -800,6 +824,53 @@ module tb_core
     bound_check = 1'b0;
   endtask
 
+  // Outcomes held for hundreds of cycles, so that the next decode queues its
+  // requests behind them. The A = 6, 22, 38, 64, 82 and 94 points begin with
+  // a rate-0 node and a rate-1 node of two payload bits, whose bits fill the
+  // queue at L = 1. The level-4 points begin with rate-0 nodes at stages 7, 6
+  // and 5, which fill it at every list size.
+  localparam int HOLD_POINTS = 6;
+  // verilog_format: off
+  localparam int HOLD_A[HOLD_POINTS] = '{ 6, 22, 38, 64,  82,  94};
+  localparam int HOLD_E[HOLD_POINTS] = '{32, 48, 64, 90, 108, 120};
+  // verilog_format: on
+
+  bit hold_active;
+
+  // Each outcome waits 100 to 900 cycles and is then taken at once.
+  initial
+    forever begin
+      @(negedge clk);
+      if (hold_active && ready_hold && outcome.valid) begin
+        repeat ($urandom_range(900, 100)) @(negedge clk);
+        ready_hold = 1'b0;
+        do @(negedge clk); while (!(outcome.valid && outcome.ready));
+        ready_hold = 1'b1;
+      end
+    end
+
+  task automatic run_holdoff();
+    ready_percent = 100;
+    ready_hold    = 1'b1;
+    hold_active   = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      chan_kind_e kind;
+      int         a_len;
+      for (int point = 0; point < HOLD_POINTS; point++) begin
+        kind = chan_kind_e'($urandom_range(int'(CHAN_KINDS) - 1));
+        void'(make(HOLD_A[point], HOLD_E[point], 1'b0, 1, kind));
+      end
+      for (int list_size = 1; list_size <= L_MAX; list_size *= 2) begin
+        kind  = chan_kind_e'($urandom_range(int'(CHAN_KINDS) - 1));
+        a_len = $urandom_range(40, 12);
+        void'(make(a_len, 432, 1'b0, list_size, kind));
+      end
+      drain();
+    end
+    hold_active = 1'b0;
+    ready_hold  = 1'b0;
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -826,6 +897,11 @@ module tb_core
     hfs_model_set_rnti(model_job, 9, int'(rnti_value[2]), 1);
 
     ready_percent   = 50;
+    ready_hold      = 1'b0;
+    hold_active     = 1'b0;
+    complete_waits  = 0;
+    end_waits       = 0;
+    held_claims     = 0;
     code_gap        = 3;
     bound_check     = 1'b0;
     cycle           = 0;
@@ -874,6 +950,13 @@ module tb_core
         if (L_MAX == L_LIMIT && (worst_period > HYP_BOUND || worst_latency > HYP_BOUND)) begin
           fail($sformatf("hypothesis takes more than %0d cycles", HYP_BOUND));
         end
+      end
+      "holdoff": begin
+        run_holdoff();
+        $display("tb_core: %0d complete waits, %0d end waits, %0d read claims with a row held",
+                 complete_waits, end_waits, held_claims);
+        covered = complete_waits != 0 && held_claims != 0;
+        if (end_waits != 0) fail("a request queued at the end of a decode");
       end
       default: begin
         $display("tb_core: unknown test %s", test);
