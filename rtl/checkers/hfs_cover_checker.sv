@@ -46,6 +46,7 @@ module hfs_cover_checker
     input logic                   store_grant,
     input logic [STORE_ROW_W-1:0] store_raddr,
     input logic                   core_re,
+    input logic                   core_row_held,
     input logic                   chan_full,
 
     // Two-cycle channel writes in rate recovery
@@ -397,6 +398,11 @@ module hfs_cover_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       store_grant && (32'(store_raddr) >= STORE_ROWS - 2));
 
+  // The core claims the read port in a cycle whose last row waits for
+  // request room, so the claim stands without a read.
+  c_read_claim_row_held :
+  cover property (@(posedge clk) disable iff (!rst_n) core_re && core_row_held);
+
   // ==========================================================================
   // Channel columns
   // ==========================================================================
@@ -487,6 +493,7 @@ bind hfs_top hfs_cover_checker #(
     .store_grant      (store.grant),
     .store_raddr      (store.raddr),
     .core_re          (bank.re),
+    .core_row_held    (u_scl_core.issue_last && !u_scl_core.u_sequencer.room),
     .chan_full        (chan.full),
     .rate_second_write(u_rate_recovery.write_second),
     .rate_double_wait (u_rate_recovery.fetch_gap && !u_rate_recovery.fetch_free),
