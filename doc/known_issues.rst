@@ -42,6 +42,7 @@ is known to fail.
    * - Scheduler proof bounded
      - The search scheduler has a fixed queue of 48, so ``make formal`` checks it to a
        depth of 26 cycles with at most three descriptors. A full proof did not finish.
+       Only the PBCH record slot property is proved.
    * - Two mutants waived
      - m01 and m11 change the reset value of a register that is always loaded before
        it is read (the CCE buffer's read alignment and the sequencer's decided bits).
@@ -51,11 +52,15 @@ is known to fail.
        bank array. Row m21 left the table when the interleaver table was rewritten and
        its line went away, and a third draw added m33 in rate recovery.
    * - Coverage holes
-     - Four line points are not reached. Three are wait arms of the sequencer that its
-       present operation timing never takes, and one is an ``else`` of the scheduler's PBCH
-       command. Each is believed unreachable, and none is proved so. Verilator 5.052
-       never counts an ``if`` or ``case`` arm whose statement is a ``return``, so eight
-       such arms are excluded although they run.
+     - One line point is not reached, the wait of the sequencer's ``WALK_END`` state for
+       a queued request. A request can be queued at the end only in a decode that made
+       no selection, which no table allows, because every table holds the 24 CRC bits
+       as parity leaves. ``make formal`` proves the first part for every code size
+       (``hfs_walk_waits/end``) and the second only at N = 32 (``hfs_walk_order/n32``),
+       so the point is not excluded. The fork wait of the sequencer and the PBCH
+       record scan's wait for the command slot are proved unreachable and excluded.
+       Verilator 5.052 never counts an ``if`` or ``case`` arm whose statement is a
+       ``return``, so eight such arms are excluded although they run.
    * - Worst-case timing set
      - A 32-CCE CORESET holds at most eight independent level-4 DCIs, so the
        48-hypothesis set in ``timing`` has eight full decodes and 40 that the CRC stops
@@ -90,9 +95,11 @@ is known to fail.
        copies of every row in the bank checker, and not proved.
    * - Macro read claimed one cycle early
      - The sequencer claims the macro read port one cycle ahead from the next node. It
-       would also claim a cycle in which the last row of an operation is held back for
-       request room, and the store read would then wait one cycle with no harm. No
-       test has shown such a cycle.
+       also claims a cycle in which the last row of an operation is held back for
+       request room, and a store read then waits that cycle. This happens only while
+       the result builder holds an outcome. ``top/backpressure``, ``top/holdoff`` and
+       ``core/holdoff`` have such cycles (cover point ``c_read_claim_row_held``). Their
+       records match the model, and the decode-core bench checks every store read.
    * - Rate recovery below N = 128
      - The sub-block deinterleaver of the rate recovery moves whole groups of four
        LLRs, which stay inside one sub-block only for N of 128 and above. At N = 32 and

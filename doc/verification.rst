@@ -110,6 +110,13 @@ The unit benches run the tests below, named as in the test list of the Makefile.
 | ``core/bound``          | 12 hypotheses of N = 512, L = 8, A = 140 back to back against the  |
 |                         | 2,400-cycle bound                                                  |
 +-------------------------+--------------------------------------------------------------------+
+| ``core/holdoff``        | every outcome held for 100 to 900 cycles, so that the next decode  |
+|                         | queues its requests behind it, with codes that fill the queue at   |
+|                         | L = 1 through a rate-0 node and a rate-1 node of two payload bits  |
+|                         | and level-4 codes that fill it through rate-0 nodes at every list  |
+|                         | size. A last row held back for room, at a g after rate-1 bits and  |
+|                         | in a cycle that claims the macro read port, must both be seen      |
++-------------------------+--------------------------------------------------------------------+
 
 3 Top-level tests
 =================
@@ -334,7 +341,7 @@ branches together. Each exclusion is listed with its reason in
 ``dv/coverage/exclusions.txt``. The target fails below 90 percent or when a cover point
 is missed.
 
-The 47 cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
+The 48 cover points are in ``rtl/checkers/hfs_cover_checker.sv``: each aggregation level
 and PBCH decoded, list sizes 1, 2, 3, 4 and 8, puncturing, shortening, repetition and
 repetition beyond 3N, each record status, a shared hypothesis, the budget reached, the
 output held (also inside a record), a refused push and refused STARTs, stream overflow,
@@ -343,8 +350,25 @@ paths, rate-1 forks and bits, rate-0 nodes, ties at the prune, a store read deni
 core read, a store read granted while the core decodes, a stream ending in the middle of
 a store row, a read of the last store row, a second channel write cycle at N = 128 and
 at 256, each with puncturing and with shortening (``c_double_write_n128_puncturing`` to
-``c_double_write_n256_shortening``), and a double step whose store read is denied
-(``c_double_step_read_denied``).
+``c_double_write_n256_shortening``), a double step whose store read is denied
+(``c_double_step_read_denied``), and a macro read claimed in a cycle whose last row is
+held back for request room (``c_read_claim_row_held``).
+
+Two points are excluded because a proof of ``make formal`` shows that no input reaches
+them (section 6). They are listed below.
+
+==============================================  ========================================
+Point                                           Proof
+==============================================  ========================================
+``hfs_sc_sequencer``, no push in ``WALK_FORK``  ``hfs_walk_waits/fork``
+``hfs_search_scheduler``, PBCH record scan      ``hfs_search_scheduler/slot``
+with the command slot taken
+==============================================  ========================================
+
+The wait of ``WALK_END`` for a queued request is not reached and not excluded, because
+its proof covers only N = 32 (section 6). The other wait arms of the walk open only while
+the result builder holds an outcome, which the decode-core bench does in ``core/holdoff``
+and the top-level bench under backpressure.
 
 6 Formal
 ========
@@ -392,10 +416,25 @@ Unit                        Properties                                          
                             keeps the rules that the ownership proof assumes
                             and ends a decode within 231 cycles (the
                             specification's bound scaled to N = 32 is 311)
+``hfs_walk_waits`` (fork)   the decode core at ``L_MAX`` = 8 with free node     proof by abc pdr
+                            types, every code size and the outcome taken at
+                            will: every fork request of the walk finds room
+                            in the request queue and a ready fork
+``hfs_walk_waits`` (end)    the same at ``L_MAX`` = 2: a request is queued at   proof by abc pdr
+                            the end of a decode only in a decode with no
+                            accepted selection, and an answered leaf implies
+                            an accepted selection
+``hfs_walk_order``          the sequencer alone at N = 32 with free inputs and  proof by abc pdr
+                            one parity leaf whose every node is mixed: a
+                            decode ends only after a leaf has been answered
+``hfs_search_scheduler``    the PBCH record scan always finds the command       proof by abc pdr
+(slot)                      slot free
 ==========================  ==================================================  ===================
 
 The scheduler is checked to a bounded depth because a full proof did not finish in
-10 minutes.
+10 minutes. Its PBCH slot property alone is proved in a task of its own, which keeps
+only that assertion of the harness. It also passed in a run with every input rule of the
+harness removed.
 
 The ownership harness drives the pointer logic with free inputs, so it covers orders of
 operations that no test reaches. Its rules on the inputs (operations are runs of rows of
@@ -414,6 +453,41 @@ and the queue, selection and rate-1 assertions beside them). Lowering any one we
 the harness's cost measure makes the induction fail, so the weights are exact at
 N = 32. The exact counts rest on every operation being a single row, which holds only
 at N = 32.
+
+The walk waits harness takes the node types as free inputs in every cycle, so its proofs
+hold for every table the constructor can build and for many it cannot. Its only rules on
+the inputs are those that the code checker asserts of a table set (size in range, held
+until done). The fork proof shows that the queue always has room when the walk reaches a
+rate-1 node, because the last row that leads there reserves a slot for every result
+still to come. The end task and the walk order harness together show that no request is
+queued when a decode ends. The first selection of a decode waits until a held outcome is
+taken, and after it the queue never stores a request. Every table holds the 24 CRC bits
+as parity leaves, and a node above a parity leaf is mixed, so the walk stops at one of
+them for an answer before it can end. The walk order harness assumes exactly that, and
+the code checker asserts it in every test (``parity_leaf_count``,
+``parity_node_mixed_a`` and ``parity_node_mixed_b``). The walk order proof did not
+finish within 15 minutes with the code size taken free, so ``make formal`` runs it at
+N = 32 only. A run at N = 64 passed in 396 seconds and is left out for its time. The core
+checker asserts the result (``a_end_queue_empty``) and the fork room (``a_fork_room``)
+in every test, and the scheduler checker the PBCH slot (``a_pbch_slot_free``).
+
+In a ``make formal`` run at two jobs the fork, end and slot proofs took 21, 113 and
+6 seconds, the walk order proof 69 seconds and the walk waits cover task 83 seconds.
+
+Each of these proofs was shown to fail under a one-line fault of the sequencer or the
+scheduler, applied to a copy of the tree. The faults are listed below with the step of
+the failing trace.
+
+==============================  ===============================================  ==========
+Proof                           Fault                                            Fails at
+==============================  ===============================================  ==========
+``hfs_walk_waits/fork``         request room test ``<`` made ``<=``              step 28
+``hfs_walk_waits/end``          every push stored (``assign store = push;``)     step 33
+``hfs_walk_order/n32``          a leaf goes to ``WALK_COMPLETE``, not            step 21
+                                ``WALK_LEAF``
+``hfs_search_scheduler/slot``   ``&& !cmd_valid_q`` of ``scans_done`` made       step 10
+                                ``&& 1'b1``
+==============================  ===============================================  ==========
 
 Each ``.sby`` file also has a cover task that shows its harness reaches the states the
 properties are about.
