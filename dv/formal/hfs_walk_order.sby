@@ -3,22 +3,21 @@
 # ----------------------------------------------------------------------------
 
 [tasks]
-n32
+prove
 cover
 
 [options]
 timeout 300
-n32: mode prove
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 
 [engines]
-n32: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-n32: read_slang -G CODE_LOG2=5 --top hfs_walk_order_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_code_if.sv hfs_decide_if.sv hfs_sc_sequencer.sv hfs_walk_order_formal.sv
-cover: read_slang -G CODE_LOG2=5 --top hfs_walk_order_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_code_if.sv hfs_decide_if.sv hfs_sc_sequencer.sv hfs_walk_order_formal.sv
+read_slang --top hfs_walk_order_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_code_if.sv hfs_decide_if.sv hfs_sc_sequencer.sv hfs_walk_order_formal.sv
 prep -top hfs_walk_order_formal
 
 [files]

@@ -5,21 +5,22 @@
 module hfs_walk_order_formal
   import hfs_pkg::*;
 #(
-    parameter  int L_MAX       = 2,
-    parameter  int CODE_LOG2   = 5,
-    localparam int ROW_INDEX_W = $clog2(N_MAX / (2 * ROW_LLRS))
+    parameter  int L_MAX       = 8,
+    localparam int ROW_INDEX_W = $clog2(N_MAX / (2 * ROW_LLRS)),
+    localparam int SPAN_W      = 2 * N_LOG2_MAX + 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // Code tables offered by the constructor
-    input logic                   offer,
-    input hyp_t                   hyp_in,
-    input logic       [CRC_W-1:0] crc_init_in,
-    input logic       [POS_W-1:0] parity_in,
-    input node_type_e             node_type_a,
-    input node_type_e             node_type_b,
-    input logic       [ PI_W-1:0] pi_in,
+    input logic                      offer,
+    input hyp_t                      hyp_in,
+    input logic       [N_LOG2_W-1:0] n_log2_in,
+    input logic       [   CRC_W-1:0] crc_init_in,
+    input logic       [   POS_W-1:0] parity_in,
+    input node_type_e                node_type_a,
+    input node_type_e                node_type_b,
+    input logic       [    PI_W-1:0] pi_in,
 
     // Datapath, path unit and channel buffer
     input logic                           chan_full,
@@ -43,14 +44,16 @@ module hfs_walk_order_formal
   // ==========================================================================
   // Code tables
   // ==========================================================================
-  // A set is latched when offered and held until the walk releases it. One
-  // parity leaf is chosen at will, and every node above it looks up as mixed,
-  // as the code checker asserts. Every other lookup is free.
+  // A set of any code size is latched when offered and held until the walk
+  // releases it, as the code checker asserts. One parity leaf is chosen at
+  // will, and every node above it looks up as mixed, as the code checker also
+  // asserts. Every other lookup is free.
 
-  logic             valid_q;
-  hyp_t             hyp_q;
-  logic [CRC_W-1:0] crc_init_q;
-  logic [POS_W-1:0] parity_q;
+  logic                valid_q;
+  hyp_t                hyp_q;
+  logic [N_LOG2_W-1:0] n_log2_q;
+  logic [   CRC_W-1:0] crc_init_q;
+  logic [   POS_W-1:0] parity_q;
 
   hfs_code_if code ();
 
@@ -64,6 +67,7 @@ module hfs_walk_order_formal
     end
     if (!valid_q) begin
       hyp_q      <= hyp_in;
+      n_log2_q   <= n_log2_in;
       crc_init_q <= crc_init_in;
       parity_q   <= parity_in;
     end
@@ -72,7 +76,7 @@ module hfs_walk_order_formal
   always_comb begin
     code.valid       = valid_q;
     code.hyp         = hyp_q;
-    code.n_log2      = N_LOG2_W'(CODE_LOG2);
+    code.n_log2      = n_log2_q;
     code.crc_init    = crc_init_q;
     code.node_type_a = node_type_a;
     code.node_type_b = node_type_b;
@@ -190,13 +194,14 @@ module hfs_walk_order_formal
 
   always_comb begin
     if (rst_n && offer && !valid_q) begin
-      assume (10'(parity_in) < (10'(1) << CODE_LOG2));
+      assume ((n_log2_in >= N_LOG2_W'(N_LOG2_MIN)) && (n_log2_in <= N_LOG2_W'(N_LOG2_MAX)));
+      assume (10'(parity_in) < (10'(1) << n_log2_in));
     end
-    if (valid_q && (code.node_stage_a < STAGE_W'(CODE_LOG2))
+    if (valid_q && (code.node_stage_a < STAGE_W'(n_log2_q))
         && ((parity_q >> code.node_stage_a) == POS_W'(code.node_index_a))) begin
       assume (node_type_a == NODE_MIXED);
     end
-    if (valid_q && (code.node_stage_b < STAGE_W'(CODE_LOG2))
+    if (valid_q && (code.node_stage_b < STAGE_W'(n_log2_q))
         && ((parity_q >> code.node_stage_b) == POS_W'(code.node_index_b))) begin
       assume (node_type_b == NODE_MIXED);
     end
@@ -206,9 +211,19 @@ module hfs_walk_order_formal
   // Properties
   // ==========================================================================
   // A decode ends only after the answer to a leaf has reached the walk, since
-  // the walk cannot pass the parity leaf without stopping there.
+  // the walk cannot pass the parity leaf without stopping there. The
+  // invariants below close the induction: until a leaf is answered, the walk
+  // has not passed the parity leaf, and the node held, its right child and
+  // every right sibling still to come look up as mixed when they hold it.
 
+  localparam logic [3:0] WALK_PREP = 4'd1;
+  localparam logic [3:0] WALK_START = 4'd2;
+  localparam logic [3:0] WALK_ISSUE = 4'd3;
+  localparam logic [3:0] WALK_ARRIVE = 4'd4;
   localparam logic [3:0] WALK_LEAF = 4'd5;
+  localparam logic [3:0] WALK_RATE1_SETTLE = 4'd6;
+  localparam logic [3:0] WALK_BITS = 4'd9;
+  localparam logic [3:0] WALK_COMPLETE = 4'd10;
   localparam logic [3:0] WALK_END = 4'd12;
 
   logic answered_q;
@@ -221,10 +236,99 @@ module hfs_walk_order_formal
     end
   end
 
+  // Leaf positions of the node held and of its right child
+  logic [        3:0] walk_state;
+  logic [STAGE_W-1:0] stage;
+  logic [ NODE_W-1:0] index;
+  logic [ SPAN_W-1:0] parity;
+  logic [ SPAN_W-1:0] node_low;
+  logic [ SPAN_W-1:0] node_high;
+  logic [ SPAN_W-1:0] right_low;
+  logic [ SPAN_W-1:0] right_index;
+
+  assign walk_state  = u_sequencer.state;
+  assign stage       = u_sequencer.node_stage;
+  assign index       = u_sequencer.node_index;
+  assign parity      = SPAN_W'(parity_q);
+  assign node_low    = SPAN_W'(index) << stage;
+  assign node_high   = (SPAN_W'(index) + SPAN_W'(1)) << stage;
+  assign right_index = (SPAN_W'(index) << 1) | SPAN_W'(1);
+  assign right_low   = right_index << (stage - STAGE_W'(1));
+
+  function automatic logic holds_parity(logic [STAGE_W-1:0] node_stage,
+                                        logic [SPAN_W-1:0] node_index);
+    return (parity >> node_stage) == node_index;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
-      if (u_sequencer.state == WALK_END) begin
+      if (walk_state == WALK_END) begin
         assert (answered_q);
+      end
+
+      // Table set and walk state
+      if (valid_q) begin
+        assert ((n_log2_q >= N_LOG2_W'(N_LOG2_MIN)) && (n_log2_q <= N_LOG2_W'(N_LOG2_MAX)));
+        assert (parity < (SPAN_W'(1) << n_log2_q));
+      end
+      if (walk_state != '0) begin
+        assert (valid_q);
+      end
+      if (walk_state >= WALK_START) begin
+        assert (u_sequencer.n_reg == n_log2_q);
+      end
+      if ((walk_state == WALK_PREP) || (walk_state == WALK_START)) begin
+        assert ((stage == STAGE_W'(n_log2_q)) && (index == '0));
+        assert (!u_sequencer.op_g && (u_sequencer.op_row == '0));
+      end
+      if ((walk_state == WALK_START) && holds_parity(stage - STAGE_W'(1), SPAN_W'(1))) begin
+        assert (u_sequencer.right_type[stage-STAGE_W'(1)] == NODE_MIXED);
+      end
+      if ((walk_state >= WALK_ISSUE) && (walk_state <= WALK_COMPLETE)) begin
+        assert (stage <= STAGE_W'(u_sequencer.n_reg));
+        assert (node_low < (SPAN_W'(1) << u_sequencer.n_reg));
+      end
+      if ((walk_state >= WALK_ARRIVE) && (walk_state <= WALK_COMPLETE)) begin
+        assert (stage < STAGE_W'(u_sequencer.n_reg));
+      end
+      if (walk_state == WALK_ISSUE) begin
+        assert (stage != '0);
+      end
+      if (walk_state == WALK_LEAF) begin
+        assert ((stage == '0) && (u_sequencer.node_type != NODE_RATE0));
+      end
+      if ((walk_state >= WALK_RATE1_SETTLE) && (walk_state <= WALK_BITS)) begin
+        assert ((u_sequencer.node_type == NODE_RATE1) && (stage != '0));
+        assert (stage <= STAGE_W'($clog2(PE_COUNT)));
+      end
+
+      // Walk position against the parity leaf
+      if (!answered_q && (walk_state >= WALK_ISSUE)) begin
+        assert (walk_state <= WALK_COMPLETE);
+        if ((walk_state == WALK_ISSUE) && u_sequencer.op_g) begin
+          assert (parity >= right_low);
+        end else if (walk_state == WALK_COMPLETE) begin
+          assert (parity >= node_high);
+        end else begin
+          assert (parity >= node_low);
+        end
+        if ((walk_state >= WALK_ARRIVE) && (walk_state <= WALK_BITS) && holds_parity(
+                stage, SPAN_W'(index)
+            )) begin
+          assert (u_sequencer.node_type == NODE_MIXED);
+        end
+        if ((walk_state == WALK_ISSUE) && holds_parity(stage - STAGE_W'(1), right_index)) begin
+          assert (u_sequencer.right_type[stage-STAGE_W'(1)] == NODE_MIXED);
+        end
+        for (int level = 0; level < N_LOG2_MAX; level++) begin
+          if ((STAGE_W'(level) >= stage) && (level < int'(u_sequencer.n_reg))
+              && !index[level-int'(stage)]
+              && holds_parity(
+                  STAGE_W'(level), (SPAN_W'(index) >> (level - int'(stage))) | 1
+              )) begin
+            assert (u_sequencer.right_type[level] == NODE_MIXED);
+          end
+        end
       end
     end
   end
