@@ -51,16 +51,14 @@ is known to fail.
        CORESET store moved into the LLR macros, and a second draw added two in the
        bank array. Row m21 left the table when the interleaver table was rewritten and
        its line went away, and a third draw added m33 in rate recovery.
-   * - Coverage holes
-     - One line point is not reached, the wait of the sequencer's ``WALK_END`` state for
-       a queued request. A request can be queued at the end only in a decode that made
-       no selection, which no table allows, because every table holds the 24 CRC bits
-       as parity leaves. ``make formal`` proves the first part for every code size
-       (``hfs_walk_waits/end``) and the second only at N = 32 (``hfs_walk_order/n32``),
-       so the point is not excluded. The fork wait of the sequencer and the PBCH
-       record scan's wait for the command slot are proved unreachable and excluded.
-       Verilator 5.052 never counts an ``if`` or ``case`` arm whose statement is a
-       ``return``, so eight such arms are excluded although they run.
+   * - Coverage exclusions on proofs
+     - No line point is left unreached. Three wait arms, the sequencer's fork and end
+       waits and the PBCH record scan's wait for the command slot, are excluded
+       because ``make formal`` proves them unreachable. The end-wait proof rests on
+       the parity-leaf rules of the code tables, which the code checker asserts in
+       every test that holds the constructor but no proof covers. Verilator 5.052
+       never counts an ``if`` or ``case`` arm whose statement is a ``return``, so
+       eight such arms are excluded although they run.
    * - Worst-case timing set
      - A 32-CCE CORESET holds at most eight independent level-4 DCIs, so the
        48-hypothesis set in ``timing`` has eight full decodes and 40 that the CRC stops

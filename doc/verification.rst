@@ -354,21 +354,22 @@ at 256, each with puncturing and with shortening (``c_double_write_n128_puncturi
 (``c_double_step_read_denied``), and a macro read claimed in a cycle whose last row is
 held back for request room (``c_read_claim_row_held``).
 
-Two points are excluded because a proof of ``make formal`` shows that no input reaches
+Three points are excluded because proofs of ``make formal`` show that no input reaches
 them (section 6). They are listed below.
 
-==============================================  ========================================
-Point                                           Proof
-==============================================  ========================================
-``hfs_sc_sequencer``, no push in ``WALK_FORK``  ``hfs_walk_waits/fork``
-``hfs_search_scheduler``, PBCH record scan      ``hfs_search_scheduler/slot``
-with the command slot taken
-==============================================  ========================================
+================================================  ==========================================
+Point                                             Proof
+================================================  ==========================================
+``hfs_sc_sequencer``, no push in ``WALK_FORK``    ``hfs_walk_waits/fork``
+``hfs_sc_sequencer``, a request queued in         ``hfs_walk_waits/end`` with
+``WALK_END``                                      ``hfs_walk_order/prove``
+``hfs_search_scheduler``, PBCH record scan with   ``hfs_search_scheduler/slot``
+the command slot taken
+================================================  ==========================================
 
-The wait of ``WALK_END`` for a queued request is not reached and not excluded, because
-its proof covers only N = 32 (section 6). The other wait arms of the walk open only while
-the result builder holds an outcome, which the decode-core bench does in ``core/holdoff``
-and the top-level bench under backpressure.
+The other wait arms of the walk open only while the result builder holds an outcome,
+which the decode-core bench does in ``core/holdoff`` and the top-level bench under
+backpressure.
 
 6 Formal
 ========
@@ -420,13 +421,14 @@ Unit                        Properties                                          
                             types, every code size and the outcome taken at
                             will: every fork request of the walk finds room
                             in the request queue and a ready fork
-``hfs_walk_waits`` (end)    the same at ``L_MAX`` = 2: a request is queued at   proof by abc pdr
-                            the end of a decode only in a decode with no
-                            accepted selection, and an answered leaf implies
-                            an accepted selection
-``hfs_walk_order``          the sequencer alone at N = 32 with free inputs and  proof by abc pdr
-                            one parity leaf whose every node is mixed: a
-                            decode ends only after a leaf has been answered
+``hfs_walk_waits`` (end)    the same: a request is queued at the end of a       proof by abc pdr
+                            decode only in a decode with no accepted
+                            selection, and an answered leaf implies an
+                            accepted selection
+``hfs_walk_order``          the sequencer alone at ``L_MAX`` = 8 with free      k-induction, k = 3
+                            inputs, every code size and one parity leaf whose
+                            every node is mixed: a decode ends only after a
+                            leaf has been answered
 ``hfs_search_scheduler``    the PBCH record scan always finds the command       proof by abc pdr
 (slot)                      slot free
 ==========================  ==================================================  ===================
@@ -464,26 +466,29 @@ queued when a decode ends. The first selection of a decode waits until a held ou
 taken, and after it the queue never stores a request. Every table holds the 24 CRC bits
 as parity leaves, and a node above a parity leaf is mixed, so the walk stops at one of
 them for an answer before it can end. The walk order harness assumes exactly that, and
-the code checker asserts it in every test (``parity_leaf_count``,
-``parity_node_mixed_a`` and ``parity_node_mixed_b``). The walk order proof did not
-finish within 15 minutes with the code size taken free, so ``make formal`` runs it at
-N = 32 only. A run at N = 64 passed in 396 seconds and is left out for its time. The core
-checker asserts the result (``a_end_queue_empty``) and the fork room (``a_fork_room``)
-in every test, and the scheduler checker the PBCH slot (``a_pbch_slot_free``).
+the code checker asserts it in every test that holds the constructor
+(``parity_leaf_count``, ``parity_node_mixed_a`` and ``parity_node_mixed_b``). Its induction rests on invariants that tie the walk's
+position to the parity leaf until a leaf is answered: the walk has not passed it, and the
+node held, its right child and every right sibling still to come look up as mixed when
+they hold it. The core checker asserts the result (``a_end_queue_empty``) and the fork
+room (``a_fork_room``) in every test, and the scheduler checker the PBCH slot
+(``a_pbch_slot_free``).
 
-In a ``make formal`` run at two jobs the fork, end and slot proofs took 21, 113 and
-6 seconds, the walk order proof 69 seconds and the walk waits cover task 83 seconds.
+In a ``make formal`` run at two jobs the fork, end and slot proofs took 17, 213 and
+4 seconds, the walk order proof 4 seconds and the walk waits cover task 63 seconds.
 
 Each of these proofs was shown to fail under a one-line fault of the sequencer or the
 scheduler, applied to a copy of the tree. The faults are listed below with the step of
-the failing trace.
+the failing trace. The walk order fault was run as a bounded check to depth 30 of the end
+property alone, so that the trace ends in ``WALK_END`` with no leaf answered rather than
+at an invariant.
 
 ==============================  ===============================================  ==========
 Proof                           Fault                                            Fails at
 ==============================  ===============================================  ==========
 ``hfs_walk_waits/fork``         request room test ``<`` made ``<=``              step 28
-``hfs_walk_waits/end``          every push stored (``assign store = push;``)     step 33
-``hfs_walk_order/n32``          a leaf goes to ``WALK_COMPLETE``, not            step 21
+``hfs_walk_waits/end``          every push stored (``assign store = push;``)     step 26
+``hfs_walk_order/prove``        a leaf goes to ``WALK_COMPLETE``, not            step 19
                                 ``WALK_LEAF``
 ``hfs_search_scheduler/slot``   ``&& !cmd_valid_q`` of ``scans_done`` made       step 10
                                 ``&& 1'b1``
