@@ -44,12 +44,14 @@ is known to fail.
        in the full 48-entry scheduler. Longer jobs are checked only by the checker's
        assertions in the tests, because at 48 descriptors the induction step did not
        finish in 15 minutes.
-   * - Coverage holes
-     - Four line points are not reached. Three are wait arms of the sequencer that its
-       present operation timing never takes, and one is an ``else`` of the scheduler's PBCH
-       command. Each is believed unreachable, and none is proved so. Verilator 5.052
-       never counts an ``if`` or ``case`` arm whose statement is a ``return``, so eight
-       such arms are excluded although they run.
+   * - Coverage exclusions on proofs
+     - No line point is left unreached. Three wait arms, the sequencer's fork and end
+       waits and the PBCH record scan's wait for the command slot, are excluded
+       because ``make formal`` proves them unreachable. The end-wait proof rests on
+       the parity-leaf rules of the code tables, which the code checker asserts in
+       every test that holds the constructor but no proof covers. Verilator 5.052
+       never counts an ``if`` or ``case`` arm whose statement is a ``return``, so
+       eight such arms are excluded although they run.
    * - Worst-case timing set
      - A 32-CCE CORESET holds at most eight independent level-4 DCIs, so the
        48-hypothesis set in ``timing`` has eight full decodes and 40 that the CRC stops
@@ -84,9 +86,11 @@ is known to fail.
        copies of every row in the bank checker, and not proved.
    * - Macro read claimed one cycle early
      - The sequencer claims the macro read port one cycle ahead from the next node. It
-       would also claim a cycle in which the last row of an operation is held back for
-       request room, and the store read would then wait one cycle with no harm. No
-       test has shown such a cycle.
+       also claims a cycle in which the last row of an operation is held back for
+       request room, and a store read then waits that cycle. This happens only while
+       the result builder holds an outcome. ``top/backpressure``, ``top/holdoff`` and
+       ``core/holdoff`` have such cycles (cover point ``c_read_claim_row_held``). Their
+       records match the model, and the decode-core bench checks every store read.
    * - Rate recovery below N = 128
      - The sub-block deinterleaver of the rate recovery moves whole groups of four
        LLRs, which stay inside one sub-block only for N of 128 and above. At N = 32 and

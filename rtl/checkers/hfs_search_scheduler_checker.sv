@@ -593,6 +593,11 @@ module hfs_search_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       willing_q && hold |-> 32'(since_take_q) + 32'(job_left) <= 32'(job_bound));
 
+  // The PBCH record scan never finds the command slot taken.
+  a_pbch_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbch && (record_state == RECORD_SCAN) |-> !cmd_valid || cmd_ready);
+
 endmodule
 
 bind hfs_search_scheduler hfs_search_scheduler_checker u_search_scheduler_checker (
