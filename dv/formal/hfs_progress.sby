@@ -5,23 +5,34 @@
 [tasks]
 prove
 cover
+hold_prove
+hold_cover
 
 [options]
 timeout 300
 prove: mode prove
+hold_prove: mode prove
 prove: depth 6
+hold_prove: depth 6
 cover: mode cover
+hold_cover: mode cover
 cover: depth 24
+hold_cover: depth 36
 
 [engines]
 prove: smtbmc yices
+hold_prove: smtbmc yices
 cover: smtbmc yices
+hold_cover: smtbmc yices
 
 # The elements, the CRC and path bits are cut to free outputs, and the
 # macro read data is a free input. Decode timing does not depend on their
 # values, and a free early stop only shortens a decode.
 [script]
-read_slang --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+prove: read_slang -G HOLD=0 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+cover: read_slang -G HOLD=0 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+hold_prove: read_slang -G HOLD=1 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
+hold_cover: read_slang -G HOLD=1 --blackboxed-module hfs_sc_pe --blackboxed-module hfs_path_crc --blackboxed-module hfs_path_bits --top hfs_progress_formal hfs_pkg.sv hfs_polar_tables_pkg.sv hfs_cfg_if.sv hfs_code_if.sv hfs_chan_if.sv hfs_outcome_if.sv hfs_decide_if.sv hfs_bank_if.sv hfs_sc_pe.sv hfs_llr_mem.sv hfs_sc_datapath.sv hfs_psum_network.sv hfs_path_bits.sv hfs_path_prune.sv hfs_path_crc.sv hfs_path_unit.sv hfs_sc_sequencer.sv hfs_scl_core.sv hfs_progress_formal.sv
 cutpoint -blackbox
 prep -top hfs_progress_formal
 

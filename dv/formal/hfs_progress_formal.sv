@@ -9,6 +9,7 @@ module hfs_progress_formal
     parameter  int CODE_LOG2     = 5,
     parameter  int BOUND         = 311,
     parameter  int WRITE_LATENCY = 2,
+    parameter  bit HOLD          = 1'b0,
     localparam int N             = 1 << CODE_LOG2
 ) (
     input logic clk,
@@ -31,7 +32,10 @@ module hfs_progress_formal
     input logic [RNTI_ENTRIES-1:0][RNTI_W-1:0] rnti_value,
 
     // Bank array read data
-    input logic [L_MAX-1:0][1:0][ROW_LLRS-1:0][LLR_W-1:0] bank_rdata
+    input logic [L_MAX-1:0][1:0][ROW_LLRS-1:0][LLR_W-1:0] bank_rdata,
+
+    // Result builder
+    input logic outcome_ready
 );
 
   localparam int COUNT_W = $clog2(BOUND + 2);
@@ -122,8 +126,10 @@ module hfs_progress_formal
   // ==========================================================================
   // Channel buffer, RNTI table and outcome
   // ==========================================================================
-  // The buffer is filled at a free time and released by the core. The bound
-  // holds while the output is ready, so the outcome is always taken.
+  // The buffer is filled at a free time and released by the core. Without
+  // HOLD the outcome is taken in the cycle it is offered. With HOLD the
+  // builder's ready is free, so an outcome can be held for any number of
+  // cycles.
 
   hfs_chan_if chan ();
   hfs_cfg_if cfg ();
@@ -146,7 +152,7 @@ module hfs_progress_formal
   assign chan.rdata_a    = chan_rdata_a;
   assign chan.rdata_b    = chan_rdata_b;
   assign cfg.rnti_value  = rnti_value;
-  assign outcome.ready   = 1'b1;
+  assign outcome.ready   = HOLD ? outcome_ready : 1'b1;
   assign bank.rdata      = bank_rdata;
 
   // ==========================================================================
@@ -221,10 +227,69 @@ module hfs_progress_formal
   end
 
   // ==========================================================================
+  // Outcome held
+  // ==========================================================================
+  // Requests queue only behind an outcome that the builder holds, and the
+  // backlog lasts until the queue has drained. A decode is opened when the
+  // path unit takes its DEC_START, which waits for the previous outcome.
+
+  // Request queue of the sequencer
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int SLOT_W = $clog2(QUEUE_DEPTH);
+
+  logic               held;
+  logic               backlog_q;
+  logic               opened_q;
+  logic               start_taken;
+  logic [QUEUE_W-1:0] queue_count;
+  logic [ SLOT_W-1:0] queue_head;
+  logic [ SLOT_W-1:0] queue_tail;
+  logic [        1:0] pending;
+
+  assign held        = outcome.valid && !outcome.ready;
+  assign start_taken = u_core.decide.valid && u_core.decide.ready
+                    && (u_core.decide.op == DEC_START);
+  assign queue_count = u_core.u_sequencer.queue_count;
+  assign queue_head  = u_core.u_sequencer.queue_head;
+  assign queue_tail  = u_core.u_sequencer.queue_tail;
+  assign pending     = u_core.u_sequencer.pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_q <= 1'b0;
+      opened_q  <= 1'b0;
+    end else begin
+      if (held) begin
+        backlog_q <= 1'b1;
+      end else if ((queue_count == '0) && !outcome.valid) begin
+        backlog_q <= 1'b0;
+      end
+      if (start_taken) begin
+        opened_q <= 1'b1;
+      end else if (start) begin
+        opened_q <= 1'b0;
+      end
+    end
+  end
+
+  // Request at a queue position, counted from the head
+  decide_op_e [QUEUE_DEPTH-1:0] queue_op;
+
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_queue_op
+    assign queue_op[slot] = u_core.u_sequencer.queue[slot].op;
+  end
+
+  function automatic decide_op_e queued_op(input int position);
+    return queue_op[SLOT_W'(queue_head+SLOT_W'(position))];
+  endfunction
+
+  // ==========================================================================
   // Decode bound
   // ==========================================================================
   // The count runs from the cycle the walk starts the decode to the cycle it
-  // releases the tables, both counted.
+  // releases the tables, both counted, and skips the cycles in which the
+  // outcome is held.
 
   logic               decoding_q;
   logic [COUNT_W-1:0] cycles_q;
@@ -235,10 +300,10 @@ module hfs_progress_formal
       cycles_q   <= '0;
     end else if (start) begin
       decoding_q <= 1'b1;
-      cycles_q   <= COUNT_W'(1);
+      cycles_q   <= COUNT_W'(!held);
     end else if (decoding_q) begin
       decoding_q <= !code.done;
-      if (cycles_q != '1) begin
+      if ((cycles_q != '1) && !held) begin
         cycles_q <= cycles_q + COUNT_W'(1);
       end
     end
@@ -278,6 +343,11 @@ module hfs_progress_formal
 
   localparam int ROOT_COST = W_START + 2 * subtree_cost(CODE_LOG2 - 1);
   localparam int PROVED = ROOT_COST + W_END;
+
+  // Stall cycles a backlog can add outside a held outcome: two while the
+  // previous outcome is valid, and one for each request queued or row in
+  // flight.
+  localparam int W_BACKLOG = HOLD ? QUEUE_DEPTH + 2 : 0;
 
   // Walk states, in the order of the sequencer's enumeration
   localparam logic [3:0] WALK_IDLE = 4'd0;
@@ -360,6 +430,38 @@ module hfs_progress_formal
   assign node_weight = arrival ? weight_of(walk_stage, lookup(walk_stage, walk_index))
                      : node_weight_q;
   assign dwell       = arrival ? '0 : dwell_q;
+
+  // A stall is a cycle in which the walk waits only for the request queue.
+  // The dwell stands still in a stall, and a stall outside a held outcome
+  // counts as excess, so the exact waits below still hold behind a backlog.
+  logic                 stall;
+  logic                 wants_issue;
+  logic                 walk_room;
+  logic [  QUEUE_W-1:0] excess_q;
+
+  assign walk_room   = (pending == '0) && (queue_count < QUEUE_W'(QUEUE_DEPTH));
+  assign wants_issue = (walk_state == WALK_ISSUE)
+                    || ((walk_state == WALK_ARRIVE) && !u_core.u_sequencer.node_leaf
+                        && !u_core.u_sequencer.node_rate1
+                        && !(u_core.u_sequencer.node_rate0 && u_core.u_sequencer.walk_over))
+                    || ((walk_state == WALK_COMPLETE) && !u_core.u_sequencer.walk_over);
+
+  always_comb begin
+    stall = 1'b0;
+    if (decoding_q) begin
+      case (walk_state)
+        WALK_LEAF:      stall = !u_core.u_datapath.post_leaf && (queue_count != '0);
+        WALK_FORK_WAIT: stall = (queue_count != '0);
+        WALK_FORK:      stall = !walk_room;
+        WALK_BITS:      stall = !walk_room;
+        WALK_FINISH:    stall = u_core.u_sequencer.released && (pending == '0) && !walk_room;
+        WALK_END:       stall = (queue_count != '0);
+        default:        stall = wants_issue && u_core.u_sequencer.issue_last
+                             && !u_core.u_sequencer.room;
+      endcase
+    end
+  end
+
   assign potential   = cost_of(node_stage) + siblings_of(node_stage, node_index)
                      + SUM_W'(W_END) - SUM_W'(dwell);
 
@@ -374,15 +476,27 @@ module hfs_progress_formal
       node_index_q  <= '0;
       node_weight_q <= SUM_W'(W_START);
       dwell_q       <= DWELL_W'(1);
+      excess_q      <= '0;
     end else begin
       node_stage_q  <= node_stage;
       node_index_q  <= node_index;
       node_weight_q <= node_weight;
-      if (dwell != '1) begin
+      dwell_q       <= dwell;
+      if ((dwell != '1) && !stall) begin
         dwell_q <= dwell + DWELL_W'(1);
+      end
+      if ((excess_q != '1) && stall && !held) begin
+        excess_q <= excess_q + QUEUE_W'(1);
       end
     end
   end
+
+  // Excess still to come
+  logic [QUEUE_W+1:0] backlog_cost;
+
+  assign backlog_cost = backlog_q ? (QUEUE_W + 2)'(queue_count) + (QUEUE_W + 2)'(pending)
+                                    + (QUEUE_W + 2)'(2 * (outcome.valid && !opened_q))
+                      : '0;
 
   // ==========================================================================
   // Issue rules that the ownership proof assumes
@@ -421,10 +535,11 @@ module hfs_progress_formal
   // ==========================================================================
   // Wait states
   // ==========================================================================
-  // With the outcome always taken, no request ever waits in the queue, so
-  // each wait of the walk ends a fixed number of cycles after the node's
-  // arrival. The dwell is tied to that count in every wait state to keep
-  // stale requests and selections out of the induction.
+  // Without a backlog no request waits in the queue, so each wait of the
+  // walk ends a fixed number of cycles after the node's arrival, not counting
+  // stalls. The dwell is tied to that count in every wait state to keep stale
+  // requests and selections out of the induction. Behind a backlog the
+  // request awaited at a leaf or fork can still be in the queue.
 
   logic                 leaf_result;
   logic                 rate1_result;
@@ -440,7 +555,11 @@ module hfs_progress_formal
   logic [  DWELL_W-1:0] rate1_dwell;
   logic [LIST_SIZE_W:0] fork_limit;
 
+  logic                 info_queued;
+
   assign leaf_result    = u_core.u_datapath.post_leaf;
+  assign info_queued    = decoding_q && (walk_state == WALK_LEAF) && !leaf_result
+                       && (queue_count != '0);
   assign rate1_result   = u_core.u_datapath.post_rate1;
   assign ranking        = u_core.u_path_unit.u_path_prune.rank_valid;
   assign assigning      = u_core.u_path_unit.u_path_prune.assign_valid;
@@ -476,13 +595,16 @@ module hfs_progress_formal
       end
 
       // Cost potential and the walk state it rests on
-      assert (PROVED <= BOUND);
+      assert (PROVED + W_BACKLOG <= BOUND);
       if (valid_q) begin
         assert ((hyp_q.list_size != '0) && (hyp_q.list_size <= LIST_SIZE_W'(L_MAX)));
       end
       if (decoding_q) begin
-        assert (cycles_q < COUNT_W'(PROVED));
-        assert (SUM_W'(cycles_q) + potential <= SUM_W'(PROVED));
+        assert (cycles_q < COUNT_W'(PROVED + W_BACKLOG));
+        assert (SUM_W'(dwell) <= cost_of(node_stage) + siblings_of(node_stage, node_index)
+                                 + SUM_W'(W_END));
+        assert (SUM_W'(cycles_q) + potential <= SUM_W'(PROVED) + SUM_W'(excess_q));
+        assert (SUM_W'(excess_q) + SUM_W'(backlog_cost) <= SUM_W'(W_BACKLOG));
         assert (dwell < DWELL_W'(node_weight + SUM_W'(W_END)));
         if ((walk_state != WALK_FINISH) && (walk_state != WALK_END)) begin
           assert (dwell < DWELL_W'(node_weight));
@@ -509,8 +631,16 @@ module hfs_progress_formal
         assert ((walk_state >= WALK_ISSUE) && (walk_state <= WALK_END));
         if (walk_state == WALK_ISSUE) begin
           assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
+          assert ((pending == '0) && (issued_q == '0) && !in_op_q);
+          assert (queue_count == QUEUE_W'(!opened_q));
           assert (!u_core.u_sequencer.op_g && (u_core.u_sequencer.op_row == '0));
           assert (node_stage == STAGE_W'(CODE_LOG2));
+        end
+        if ((walk_state == WALK_FINISH) || (walk_state == WALK_END)) begin
+          assert (walk_stage < STAGE_W'(CODE_LOG2));
+          assert (walk_index < NODE_W'(N >> walk_stage));
+          assert ((node_stage == walk_stage) && (node_index == walk_index));
+          assert (node_weight == weight_of(walk_stage, lookup(walk_stage, walk_index)));
         end
         if ((walk_state >= WALK_ARRIVE) && (walk_state <= WALK_COMPLETE)) begin
           assert (walk_stage < STAGE_W'(CODE_LOG2));
@@ -546,23 +676,78 @@ module hfs_progress_formal
       if (decoding_q) begin
         assert (selections <= 3'(1));
         if (walk_state == WALK_LEAF) begin
-          assert (selections + 3'(u_core.u_datapath.post_leaf) == 3'(1));
+          assert (selections + 3'(u_core.u_datapath.post_leaf) + 3'(info_queued) == 3'(1));
         end
         if (walk_state == WALK_FORK_WAIT) begin
-          assert (selections == 3'(1));
+          assert (selections + 3'(queue_count != '0) == 3'(1));
         end
       end
-      if (decoding_q) begin
+      if (decoding_q && opened_q) begin
         assert (u_core.u_path_unit.list_size == hyp_q.list_size);
       end
-      if (decoding_q && !u_core.decide.resp_valid) begin
+      if (decoding_q && opened_q && !u_core.decide.resp_valid) begin
         assert (u_core.u_path_unit.live == live);
       end
 
       // Request queue, selections and outcome
-      assert (u_core.u_sequencer.queue_count == '0);
-      if (outcome_valid) begin
+      if (!backlog_q) begin
+        assert (queue_count == '0);
+      end
+      assert (QUEUE_W'(queue_count) + QUEUE_W'(pending) <= QUEUE_W'(QUEUE_DEPTH));
+      assert (queue_tail == SLOT_W'(queue_head + SLOT_W'(queue_count)));
+      if (walk_state <= WALK_START) begin
+        assert (queue_count == '0);
+      end
+      if (ranking || assigning || responding) begin
+        assert (queue_count == '0);
+      end
+      if (decoding_q && !opened_q) begin
+        assert ((queue_count != '0) && (queued_op(0) == DEC_START));
+        assert (!ranking && !assigning && !responding);
+        assert (live == L_MAX'(1));
+      end
+      for (int position = 0; position < QUEUE_DEPTH; position++) begin
+        if (QUEUE_W'(position) < queue_count) begin
+          if (queued_op(position) == DEC_START) begin
+            assert ((position == 0) && decoding_q && !opened_q);
+          end
+          if ((queued_op(position) == DEC_INFO) || (queued_op(position) == DEC_FORK)
+              || (queued_op(position) == DEC_END)) begin
+            assert (QUEUE_W'(position + 1) == queue_count);
+          end
+          assert (queued_op(position) <= DEC_END);
+        end
+      end
+      if (info_queued) begin
+        assert (queued_op(int'(queue_count) - 1) == DEC_INFO);
+      end
+      if ((queue_count != '0) && (queued_op(int'(queue_count) - 1) == DEC_INFO)) begin
+        assert (decoding_q && (walk_state == WALK_LEAF) && !u_core.u_datapath.post_leaf);
+      end
+      if ((queue_count != '0) && (queued_op(int'(queue_count) - 1) == DEC_FORK)) begin
+        assert (decoding_q && (walk_state == WALK_FORK_WAIT));
+      end
+      if ((queue_count != '0) && (queued_op(int'(queue_count) - 1) == DEC_END)) begin
         assert (decoding_q && (walk_state == WALK_END));
+      end
+      if ((walk_state == WALK_FORK_WAIT) && (queue_count != '0)) begin
+        assert (queued_op(int'(queue_count) - 1) == DEC_FORK);
+      end
+      if ((walk_state == WALK_END) && (queue_count != '0)) begin
+        assert (queued_op(int'(queue_count) - 1) == DEC_END);
+      end
+      if (outcome_valid && decoding_q && opened_q) begin
+        assert ((walk_state == WALK_END) && (queue_count == '0));
+      end
+      if (outcome_valid && !(decoding_q && opened_q)) begin
+        assert (backlog_q);
+      end
+      if (outcome_valid && decoding_q && !opened_q) begin
+        assert (excess_q == '0);
+      end
+      if (!HOLD) begin
+        assert (!backlog_q);
+        assert (!decoding_q || opened_q);
       end
       if (!decoding_q) begin
         assert (!ranking && !assigning && !responding);
@@ -585,9 +770,9 @@ module hfs_progress_formal
       if (decoding_q) begin
         case (walk_state)
           WALK_ISSUE: assert (dwell == DWELL_W'(1));
-          WALK_ARRIVE: assert (arrival && (dwell == '0));
+          WALK_ARRIVE: assert ((arrival || backlog_q) && (dwell == '0));
           WALK_LEAF: begin
-            assert (dwell == (leaf_result ? DWELL_W'(1) : ranking ? DWELL_W'(2)
+            assert (dwell == (leaf_result ? DWELL_W'(1) : (ranking || info_queued) ? DWELL_W'(2)
                               : assigning ? DWELL_W'(3) : DWELL_W'(4)));
           end
           WALK_RATE1_SETTLE: begin
@@ -601,8 +786,8 @@ module hfs_progress_formal
             assert (fork_ready && !rows_in_flight);
           end
           WALK_FORK_WAIT: begin
-            assert (dwell == fork_dwell + (ranking ? DWELL_W'(1) : assigning ? DWELL_W'(2)
-                                           : DWELL_W'(3)));
+            assert (dwell == fork_dwell + ((ranking || (queue_count != '0)) ? DWELL_W'(1)
+                                           : assigning ? DWELL_W'(2) : DWELL_W'(3)));
             assert (!rows_in_flight);
           end
           WALK_BITS: begin
@@ -611,6 +796,22 @@ module hfs_progress_formal
           end
           WALK_COMPLETE: begin
             assert (dwell == ((walk_stage == '0) ? DWELL_W'(5) : rate1_dwell));
+          end
+          WALK_FINISH: begin
+            assert (!u_core.u_datapath.exec_valid);
+            if (u_core.u_datapath.post_valid) begin
+              assert (dwell == DWELL_W'(1));
+            end
+            if (u_core.u_datapath.final_rate0) begin
+              assert (dwell <= DWELL_W'(2));
+            end
+            assert (SUM_W'(dwell) <= node_weight + SUM_W'(W_END - 2));
+            if (!u_core.u_sequencer.released) begin
+              assert (SUM_W'(dwell) <= node_weight + SUM_W'(W_END - 3));
+            end
+          end
+          WALK_END: begin
+            assert (SUM_W'(dwell) <= node_weight + SUM_W'(W_END - 1));
           end
           default: ;
         endcase
@@ -656,6 +857,11 @@ module hfs_progress_formal
       cover (decoding_q && code.done && !outcome.stopped);
       cover (decoding_q && code.done && !outcome.stopped && (k_count > K_W'(1)));
       cover (remap_valid && u_core.remap_flip && (u_core.decide.live == '1));
+      if (HOLD) begin
+        cover (decoding_q && code.done && (excess_q != '0));
+        cover (decoding_q && (walk_state == WALK_LEAF) && (queue_count == QUEUE_W'(QUEUE_DEPTH)));
+        cover (decoding_q && (walk_state == WALK_BITS) && stall);
+      end
     end
   end
 
