@@ -7,7 +7,8 @@ module hfs_core_checker
 #(
     parameter int L_MAX         = 8,
     parameter int STAGES        = N_LOG2_MAX,
-    parameter int REQUEST_DEPTH = 4
+    parameter int REQUEST_DEPTH = 4,
+    parameter int REQUEST_W     = 3 + PI_W + L_MAX * METRIC_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,21 +63,24 @@ module hfs_core_checker
     input logic                                 resp_stop,
 
     // Request queue
-    input logic                                     walk_push,
-    input logic                                     rate0_push,
-    input logic                                     info_push,
-    input logic                                     queue_store,
-    input logic       [$clog2(REQUEST_DEPTH+1)-1:0] queue_count,
-    input logic       [                    K_W-1:0] info_next,
-    input logic                                     request_push,
-    input decide_op_e                               request_op,
-    input logic       [                   PI_W-1:0] request_pi,
-    input logic                                     pi_load,
-    input logic       [                    K_W-1:0] pi_index,
-    input logic       [                   PI_W-1:0] pi_value,
-    input logic                                     target_rate0,
-    input logic                                     target_leaf,
-    input logic                                     target_rate1,
+    input logic                                                    walk_push,
+    input logic                                                    rate0_push,
+    input logic                                                    info_push,
+    input logic                                                    queue_store,
+    input logic       [$clog2(REQUEST_DEPTH+1)-1:0]                queue_count,
+    input logic       [  $clog2(REQUEST_DEPTH)-1:0]                queue_head,
+    input logic       [  $clog2(REQUEST_DEPTH)-1:0]                queue_tail,
+    input logic       [          REQUEST_DEPTH-1:0][REQUEST_W-1:0] queue,
+    input logic       [                    K_W-1:0]                info_next,
+    input logic                                                    request_push,
+    input decide_op_e                                              request_op,
+    input logic       [                   PI_W-1:0]                request_pi,
+    input logic                                                    pi_load,
+    input logic       [                    K_W-1:0]                pi_index,
+    input logic       [                   PI_W-1:0]                pi_value,
+    input logic                                                    target_rate0,
+    input logic                                                    target_leaf,
+    input logic                                                    target_rate1,
 
     // Code tables and channel buffer
     input logic                           code_valid,
@@ -104,7 +108,19 @@ module hfs_core_checker
     input logic                   ranking,
     input logic                   assigning,
     input logic                   outcome_valid,
-    input logic                   outcome_ready
+    input logic                   outcome_ready,
+
+    // Stall terms and path-side copies
+    input logic                   post_valid,
+    input logic                   final_rate0,
+    input logic                   walk_released,
+    input logic                   room,
+    input logic                   walk_over,
+    input logic                   node_rate0,
+    input logic                   node_leaf,
+    input logic                   node_rate1,
+    input logic [LIST_SIZE_W-1:0] path_list_size,
+    input logic [      L_MAX-1:0] path_live
 );
 
   localparam int LANE_INDEX_W = (L_MAX > 1) ? $clog2(L_MAX) : 1;
@@ -630,6 +646,214 @@ module hfs_core_checker
       (walk_state == WALK_BITS) && !backlog |-> walk_push);
 
   // ==========================================================================
+  // Walk behind a held outcome
+  // ==========================================================================
+  // A decode is opened when the path unit takes its DEC_START. Before that
+  // the request sits at the queue head behind the previous outcome. A stall
+  // is a cycle in which the walk waits only for the queue. Wait lengths here
+  // count the cycles that are not stalls, and the stalls outside a held
+  // outcome are limited by what the backlog holds.
+
+  localparam int SLOT_W = $clog2(REQUEST_DEPTH);
+  localparam int QUEUE_W = $clog2(REQUEST_DEPTH + 1);
+  localparam logic [3:0] WALK_ISSUE = 4'd3;
+  localparam logic [3:0] WALK_FINISH = 4'd11;
+  localparam int EXCESS_MAX = REQUEST_DEPTH + 2;
+
+  // Request at each queue position, counted from the head
+  decide_op_e [REQUEST_DEPTH-1:0] queued_op;
+
+  for (genvar position = 0; position < REQUEST_DEPTH; position++) begin : g_queued_op
+    assign queued_op[position] = decide_op_e'(queue[queue_head+SLOT_W'(position)][REQUEST_W-1-:3]);
+  end
+
+  logic       held;
+  logic       decoding;
+  logic       opened;
+  logic       start_taken;
+  logic       info_queued;
+  logic       wants_issue;
+  logic       walk_room;
+  logic       stall;
+  decide_op_e last_op;
+
+  assign held = outcome_valid && !outcome_ready;
+  assign start_taken = decide_valid && decide_ready && (decide_op == DEC_START);
+  assign info_queued = (walk_state == WALK_LEAF) && !leaf_result && (queue_count != '0);
+  assign last_op = queued_op[SLOT_W'(queue_count-QUEUE_W'(1))];
+  assign walk_room = (pending == '0) && (queue_count < QUEUE_W'(REQUEST_DEPTH));
+  assign wants_issue = (walk_state == WALK_ISSUE)
+                    || ((walk_state == WALK_ARRIVE) && !node_leaf && !node_rate1
+                        && !(node_rate0 && walk_over))
+                    || ((walk_state == WALK_COMPLETE) && !walk_over);
+
+  always_comb begin
+    stall = 1'b0;
+    if (decoding) begin
+      case (walk_state)
+        WALK_LEAF:      stall = info_queued;
+        WALK_FORK_WAIT: stall = (queue_count != '0);
+        WALK_FORK:      stall = !walk_room;
+        WALK_BITS:      stall = !walk_room;
+        WALK_FINISH:    stall = walk_released && (pending == '0) && !walk_room;
+        WALK_END:       stall = (queue_count != '0);
+        default:        stall = wants_issue && issue_last && !room;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoding <= 1'b0;
+      opened   <= 1'b0;
+    end else begin
+      if (start) begin
+        decoding <= 1'b1;
+      end else if (code_done) begin
+        decoding <= 1'b0;
+      end
+      if (start_taken) begin
+        opened <= 1'b1;
+      end else if (start) begin
+        opened <= 1'b0;
+      end
+    end
+  end
+
+  // Stall-free cycles at a leaf, at a fork step and in the finish
+  logic [      3:0] leaf_time;
+  logic [      3:0] fork_time;
+  logic [      3:0] finish_time;
+  logic [QUEUE_W:0] excess;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_time   <= '0;
+      fork_time   <= '0;
+      finish_time <= '0;
+      excess      <= '0;
+    end else begin
+      if (target_leaf) begin
+        leaf_time <= 4'd1;
+      end else if ((walk_state == WALK_LEAF) && !stall && (leaf_time != '1)) begin
+        leaf_time <= leaf_time + 4'd1;
+      end
+      if ((walk_state == WALK_FORK) && walk_push) begin
+        fork_time <= 4'd1;
+      end else if ((walk_state == WALK_FORK_WAIT) && !stall && (fork_time != '1)) begin
+        fork_time <= fork_time + 4'd1;
+      end
+      if (walk_state != WALK_FINISH) begin
+        finish_time <= '0;
+      end else if (!stall && (finish_time != '1)) begin
+        finish_time <= finish_time + 4'd1;
+      end
+      if (start) begin
+        excess <= '0;
+      end else if (stall && !held && (excess != '1)) begin
+        excess <= excess + (QUEUE_W + 1)'(1);
+      end
+    end
+  end
+
+  // Queue shape
+  a_queue_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (QUEUE_W + 2)'(queue_count) + (QUEUE_W + 2)'(pending) <= (QUEUE_W + 2)'(REQUEST_DEPTH));
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_tail == SLOT_W'(queue_head + SLOT_W'(queue_count)));
+
+  a_queue_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state <= WALK_START) || selecting || resp_valid |-> queue_count == '0);
+
+  for (genvar position = 0; position < REQUEST_DEPTH; position++) begin : g_queue_order
+    a_queue_start_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (QUEUE_W'(position) < queue_count) && (queued_op[position] == DEC_START)
+        |-> (position == 0) && decoding && !opened);
+
+    a_queue_wait_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (QUEUE_W'(position) < queue_count)
+        && ((queued_op[position] == DEC_INFO) || (queued_op[position] == DEC_FORK)
+            || (queued_op[position] == DEC_END))
+        |-> QUEUE_W'(position + 1) == queue_count);
+  end
+
+  a_queue_last_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_count != '0) |-> ((last_op == DEC_INFO) == info_queued)
+                              && ((last_op == DEC_FORK) == (walk_state == WALK_FORK_WAIT))
+                              && ((last_op == DEC_END) == (walk_state == WALK_END)));
+
+  // Opening of a decode
+  a_unopened_start_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && !opened |-> (queue_count != '0) && (queued_op[0] == DEC_START)
+                              && !selecting && !resp_valid && (live == L_MAX'(1)));
+
+  a_opened_path_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && opened |-> (path_list_size == list_size)
+                             && (resp_valid || (path_live == live)));
+
+  a_own_outcome_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && decoding && opened |-> (walk_state == WALK_END) && (queue_count == '0));
+
+  a_prior_outcome_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && !(decoding && opened) |-> backlog);
+
+  a_issue_from_root :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> (walk_state == WALK_ISSUE) && (pending == '0) && !exec_valid && !post_valid
+                && (queue_count == QUEUE_W'(!opened)));
+
+  // Waits counted without stalls
+  a_leaf_queued_selection :
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_state == WALK_LEAF) |-> $onehot(
+      {leaf_result, ranking, assigning, resp_valid, info_queued}
+  ));
+
+  a_fork_queued_selection :
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_state == WALK_FORK_WAIT) |-> $onehot(
+      {ranking, assigning, resp_valid, queue_count != '0}
+  ));
+
+  a_leaf_stall_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_LEAF)
+      |-> leaf_time == (leaf_result ? 4'd1 : (ranking || info_queued) ? 4'd2
+                        : assigning ? 4'd3 : 4'd4));
+
+  a_fork_stall_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FORK_WAIT)
+      |-> fork_time == ((ranking || (queue_count != '0)) ? 4'd1 : assigning ? 4'd2 : 4'd3));
+
+  a_finish_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_state == WALK_FINISH) |-> !exec_valid && (finish_time <= 4'd4)
+                                      && (!final_rate0 || (finish_time <= 4'd2))
+                                      && (!post_valid || (finish_time == '0)));
+
+  // Stalls outside a held outcome
+  a_excess_before_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && outcome_valid && !opened |-> excess == '0);
+
+  a_excess_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding |-> (QUEUE_W + 3)'(excess)
+                   + (backlog ? (QUEUE_W + 3)'(queue_count) + (QUEUE_W + 3)'(pending)
+                                + (QUEUE_W + 3)'(2 * (outcome_valid && !opened)) : '0)
+                   <= (QUEUE_W + 3)'(EXCESS_MAX));
+
+  // ==========================================================================
   // Code tables and channel buffer
   // ==========================================================================
 
@@ -730,6 +954,9 @@ bind hfs_scl_core hfs_core_checker #(
     .info_push     (info_push),
     .queue_store   (u_sequencer.store),
     .queue_count   (u_sequencer.queue_count),
+    .queue_head    (u_sequencer.queue_head),
+    .queue_tail    (u_sequencer.queue_tail),
+    .queue         (u_sequencer.queue),
     .info_next     (u_sequencer.info_next),
     .request_push  (u_sequencer.push),
     .request_op    (u_sequencer.push_request.op),
@@ -763,5 +990,15 @@ bind hfs_scl_core hfs_core_checker #(
     .ranking       (u_path_unit.u_path_prune.rank_valid),
     .assigning     (u_path_unit.u_path_prune.assign_valid),
     .outcome_valid (outcome.valid),
-    .outcome_ready (outcome.ready)
+    .outcome_ready (outcome.ready),
+    .post_valid    (u_datapath.post_valid),
+    .final_rate0   (u_datapath.final_rate0),
+    .walk_released (u_sequencer.released),
+    .room          (u_sequencer.room),
+    .walk_over     (u_sequencer.walk_over),
+    .node_rate0    (u_sequencer.node_rate0),
+    .node_leaf     (u_sequencer.node_leaf),
+    .node_rate1    (u_sequencer.node_rate1),
+    .path_list_size(u_path_unit.list_size),
+    .path_live     (u_path_unit.live)
 );
