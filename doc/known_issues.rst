@@ -35,10 +35,10 @@ is known to fail.
        check is ``gl-reset`` in Icarus. Neither target runs in CI, because both need
        the netlist of ``make synth``.
    * - Progress proof scope
-     - ``hfs_progress/prove`` closes at k = 6 for the decode core at ``L_MAX`` = 2 and
-       N = 32 with the outcome taken in the cycle it is offered. A decode whose outcome
-       the result builder holds, and larger N, are covered only by the core-checker
-       assertions in simulation, not by the proof.
+     - ``hfs_progress/prove`` and ``hfs_progress/hold_prove`` close at k = 6 for the
+       decode core at ``L_MAX`` = 2 and N = 32 only, ``hold_prove`` with the builder's
+       ready free. Larger N and ``L_MAX`` are covered only by the core-checker
+       assertions in simulation, not by the proofs.
    * - Scheduler proof scope
      - ``hfs_search_scheduler/prove`` closes at k = 2 for jobs of up to 9 descriptors
        in the full 48-entry scheduler. Longer jobs are checked only by the checker's

@@ -389,10 +389,13 @@ Unit                        Properties                                          
                             free within the sequencer's rules and the macro
                             write one cycle late
 ``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction, k = 6
-                            free code tables and the outcome always taken,
-                            keeps the rules that the ownership proof assumes
-                            and ends a decode within 231 cycles (the
-                            specification's bound scaled to N = 32 is 311)
+                            free code tables, keeps the rules that the
+                            ownership proof assumes and ends a decode within
+                            231 cycles with the outcome always taken
+                            (``prove``), or within 237 cycles in which no
+                            outcome is held with the builder's ready free
+                            (``hold_prove``), where the specification's bound
+                            scaled to N = 32 is 311
 ==========================  ==================================================  ===================
 
 The scheduler harness closes its induction with a model of the search rules of the
@@ -442,16 +445,67 @@ live) are asserted on the real sequencer and path unit by the core checker in ev
 and by the progress harness.
 
 The progress harness closes its induction by tying the cycles spent at the current
-node to an exact count in every wait state of the sequencer, with the request queue
-empty and each selection or rate-1 result in flight only in the state that awaits it.
-These invariants hold only while the outcome is taken at once, which the harness
-assumes. In the block the result builder can hold the outcome, so the core checker
-asserts the same rules in every test with the wait lengths checked only while no
-outcome is held (``a_leaf_time``, ``a_settle_time``, ``a_fork_time``, ``a_bits_time``
-and the queue, selection and rate-1 assertions beside them). Lowering any one weight of
-the harness's cost measure makes the induction fail, so the weights are exact at
-N = 32. The exact counts rest on every operation being a single row, which holds only
-at N = 32.
+node to an exact count in every wait state of the sequencer, with each selection or
+rate-1 result in flight only in the state that awaits it. A potential made of the cost
+still allowed to the rest of the walk falls in every counted cycle. Lowering the
+weight of a split, a rate-0 node, a leaf or a rate-1 node by one makes both inductions
+fail, so those weights are exact at N = 32. The start and end weights are not tight.
+Both tasks still pass with the start weight at 2 and the end weight at 4 (each lowered
+alone), so the bounds of 231 and 237 are at least two cycles above the longest decode.
+The exact counts rest on every operation being a single row, which holds only at N = 32.
+
+In the ``prove`` task the outcome is taken in the cycle it is offered, so the request
+queue is always empty. The ``hold_prove`` task sets the harness parameter ``HOLD``, which
+makes the builder's ready a free input, so the previous outcome can be held for any
+number of cycles while the next decode runs. Its DEC_START then waits at the queue head,
+requests queue behind it, and the walk goes on until it waits for a selection or finds
+the queue full. The harness calls a cycle in which the walk waits only for the queue a
+stall. The count at the current node stands still in a stall, so the exact counts above
+still hold, and a stall in a cycle in which the outcome is not held counts as excess. The
+decode count skips the cycles in which the outcome is held (valid and not ready). The
+induction shows that the count plus the potential never exceeds 231 plus the excess, and
+that the excess plus a backlog measure never exceeds six. The measure is the number of
+queued requests and rows in flight, plus two while the previous outcome is still valid.
+The queue invariants give the order of its contents: DEC_START only at the head and only
+until the path unit takes it, and a selection or DEC_END only last and only in the state
+that awaits it. They also tie the path unit's list size and lanes to the sequencer's
+once DEC_START is taken. Because the builder's handshake rules are not assumed, the proof
+holds for any pattern of ready, and a decode never hangs while the builder takes
+outcomes. Both tasks run the same assertions. Without ``HOLD`` the harness also asserts
+that no backlog ever forms, which brings the rules back to their form with an empty
+queue, and the excess stays zero. The ``hold_cover`` task runs to depth 36, because a
+held outcome needs a decode before the one that waits for it. It reaches a decode that
+ends after stalls outside a held outcome, a leaf with the queue full and a stall of the
+rate-1 bits. In ``make formal``, two tasks at a time, ``prove`` took 11 s, ``hold_prove``
+21 s, ``cover`` 20 s and ``hold_cover`` 52 s.
+
+The core checker asserts the same rules in every test. The wait lengths with no outcome
+held are ``a_leaf_time``, ``a_settle_time``, ``a_fork_time`` and ``a_bits_time``. The
+queue order, the opening of a decode and the stalls behind a held outcome are
+``a_queue_pending_room`` to ``a_excess_budget``, with the waits counted without stalls
+(``a_leaf_stall_time``, ``a_fork_stall_time`` and ``a_finish_time``). The checker asserts
+the root operation's rule only in the cycle after a start, because above N = 32 that
+operation has more than one row. The cost measure and its weights hold only at N = 32, so
+they are not in the checker.
+
+Planted one-line faults in a copy of the core were run against ``hold_prove``. Each of
+the four below leaves the induction undecided, so the task fails. A bounded run of the
+same harness from reset then gives the failing trace named in the table, within 30
+cycles. The ``prove`` task passes on all four, because each shows only behind a held
+outcome or with ready low.
+
+============================================================  ===================================
+Fault                                                         Failing trace
+============================================================  ===================================
+Path unit takes requests only while the builder is ready      requests queue with no outcome
+                                                              held, at cycle 6
+Outcome is taken only while no request waits                  a stall counted before the decode
+                                                              is opened, at cycle 21
+Request room allows one request more than the queue holds     queued requests and rows in flight
+                                                              exceed the queue, at cycle 22
+End state leaves with one request still queued                the next decode overruns a node's
+                                                              weight, at cycle 24
+============================================================  ===================================
 
 Each ``.sby`` file also has a cover task that shows its harness reaches the states the
 properties are about.
