@@ -317,7 +317,9 @@ module hfs_progress_formal
   // SUBTREE[s], and a decode at most PROVED cycles. The potential below is
   // the cost still allowed: the rest of the current node's subtree, the
   // right siblings on its path up, and the finish. It falls by at least one
-  // every cycle, which the induction checks.
+  // every cycle, which the induction checks. An operation of several rows
+  // adds a cycle for each row past the first, to its parent for an f and to
+  // the right child for a g, which the walk takes on at the g's first row.
 
   localparam int W_START = 3;
   localparam int W_SPLIT = 1;
@@ -328,12 +330,17 @@ module hfs_progress_formal
   localparam int SUM_W = 10;
   localparam int DWELL_W = 6;
 
+  // Rows past the first of the operation that gives a node of this stage
+  function automatic int extra_rows(input int stage);
+    return (stage > $clog2(PE_COUNT)) ? (1 << (stage - $clog2(PE_COUNT))) - 1 : 0;
+  endfunction
+
   function automatic int subtree_cost(input int stage);
     int cost;
     if (stage == 0) begin
       return (W_LEAF > W_RATE0) ? W_LEAF : W_RATE0;
     end
-    cost = W_SPLIT + 2 * subtree_cost(stage - 1);
+    cost = W_SPLIT + 2 * extra_rows(stage - 1) + 2 * subtree_cost(stage - 1);
     if (W_RATE0 > cost) cost = W_RATE0;
     if ((stage <= $clog2(PE_COUNT)) && (W_RATE1 + (1 << stage) > cost)) begin
       cost = W_RATE1 + (1 << stage);
@@ -341,7 +348,8 @@ module hfs_progress_formal
     return cost;
   endfunction
 
-  localparam int ROOT_COST = W_START + 2 * subtree_cost(CODE_LOG2 - 1);
+  localparam int ROOT_ROWS = extra_rows(CODE_LOG2 - 1);
+  localparam int ROOT_COST = W_START + 2 * ROOT_ROWS + 2 * subtree_cost(CODE_LOG2 - 1);
   localparam int PROVED = ROOT_COST + W_END;
 
   // Stall cycles a backlog can add outside a held outcome: two while the
@@ -385,15 +393,38 @@ module hfs_progress_formal
     end else if ((kind == NODE_RATE1) && (stage <= STAGE_W'($clog2(PE_COUNT)))) begin
       return SUM_W'(W_RATE1) + (SUM_W'(1) << stage);
     end
+    for (int level = 1; level < CODE_LOG2; level++) begin
+      if (stage == STAGE_W'(level)) begin
+        return SUM_W'(W_SPLIT + extra_rows(level - 1));
+      end
+    end
     return SUM_W'(W_SPLIT);
   endfunction
 
-  function automatic logic [SUM_W-1:0] cost_of(input logic [STAGE_W-1:0] stage);
+  function automatic logic [SUM_W-1:0] rows_of(input logic [STAGE_W-1:0] stage);
+    logic [SUM_W-1:0] rows;
+    rows = '0;
+    for (int level = 0; level < CODE_LOG2; level++) begin
+      if (stage == STAGE_W'(level)) begin
+        rows = SUM_W'(extra_rows(level));
+      end
+    end
+    return rows;
+  endfunction
+
+  // A right child carries the rows of its g
+  function automatic logic [SUM_W-1:0] node_weight_of(input logic [STAGE_W-1:0] stage,
+                                                      input logic [NODE_W-1:0] index);
+    return weight_of(stage, lookup(stage, index)) + (index[0] ? rows_of(stage) : '0);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] cost_of(input logic [STAGE_W-1:0] stage,
+                                               input logic [NODE_W-1:0] index);
     logic [SUM_W-1:0] cost;
     cost = SUM_W'(ROOT_COST);
     for (int level = 0; level < CODE_LOG2; level++) begin
       if (stage == STAGE_W'(level)) begin
-        cost = SUM_W'(subtree_cost(level));
+        cost = SUM_W'(subtree_cost(level)) + (index[0] ? SUM_W'(extra_rows(level)) : '0);
       end
     end
     return cost;
@@ -406,14 +437,17 @@ module hfs_progress_formal
     sum = '0;
     for (int level = 0; level < CODE_LOG2; level++) begin
       if ((STAGE_W'(level) >= stage) && !index[level-int'(stage)]) begin
-        sum = sum + SUM_W'(subtree_cost(level));
+        sum = sum + SUM_W'(subtree_cost(level) + extra_rows(level));
       end
     end
     return sum;
   endfunction
 
   logic                 arrival;
+  logic                 row_arrival;
   logic                 issued_last_q;
+  logic                 issued_split_q;
+  logic                 g_rows_q;
   logic [STAGE_W-1:0]   node_stage;
   logic [STAGE_W-1:0]   node_stage_q;
   logic [ NODE_W-1:0]   node_index;
@@ -424,12 +458,16 @@ module hfs_progress_formal
   logic [DWELL_W-1:0]   dwell_q;
   logic [  SUM_W-1:0]   potential;
 
-  assign arrival     = decoding_q && (walk_state == WALK_ARRIVE) && issued_last_q;
-  assign node_stage  = arrival ? walk_stage : node_stage_q;
-  assign node_index  = arrival ? walk_index : node_index_q;
-  assign node_weight = arrival ? weight_of(walk_stage, lookup(walk_stage, walk_index))
+  assign arrival     = decoding_q && (walk_state == WALK_ARRIVE) && issued_last_q && !g_rows_q;
+  assign row_arrival = decoding_q && (walk_state == WALK_ISSUE) && u_core.u_sequencer.op_g
+                    && issued_split_q;
+  assign node_stage  = arrival ? walk_stage : row_arrival ? walk_stage - STAGE_W'(1)
+                     : node_stage_q;
+  assign node_index  = arrival ? walk_index
+                     : row_arrival ? {walk_index[NODE_W-2:0], 1'b1} : node_index_q;
+  assign node_weight = (arrival || row_arrival) ? node_weight_of(node_stage, node_index)
                      : node_weight_q;
-  assign dwell       = arrival ? '0 : dwell_q;
+  assign dwell       = (arrival || row_arrival) ? '0 : dwell_q;
 
   // A stall is a cycle in which the walk waits only for the request queue.
   // The dwell stands still in a stall, and a stall outside a held outcome
@@ -462,19 +500,23 @@ module hfs_progress_formal
     end
   end
 
-  assign potential   = cost_of(node_stage) + siblings_of(node_stage, node_index)
+  assign potential   = cost_of(node_stage, node_index) + siblings_of(node_stage, node_index)
                      + SUM_W'(W_END) - SUM_W'(dwell);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issued_last_q <= 1'b0;
+      issued_last_q  <= 1'b0;
+      issued_split_q <= 1'b0;
+      g_rows_q       <= 1'b0;
     end else begin
-      issued_last_q <= issue_valid && issue_last;
+      issued_last_q  <= issue_valid && issue_last;
+      issued_split_q <= issue_valid && issue_first && !issue_last && u_core.issue_g;
+      g_rows_q       <= (walk_state == WALK_ISSUE) && u_core.u_sequencer.op_g;
     end
     if (start) begin
       node_stage_q  <= STAGE_W'(CODE_LOG2);
       node_index_q  <= '0;
-      node_weight_q <= SUM_W'(W_START);
+      node_weight_q <= SUM_W'(W_START + ROOT_ROWS);
       dwell_q       <= DWELL_W'(1);
       excess_q      <= '0;
     end else begin
@@ -556,6 +598,10 @@ module hfs_progress_formal
   logic [LIST_SIZE_W:0] fork_limit;
 
   logic                 info_queued;
+  logic [  DWELL_W-1:0] arrive_dwell;
+
+  // Dwell on arrival, past the rows of a g
+  assign arrive_dwell = walk_index[0] ? DWELL_W'(rows_of(walk_stage)) : '0;
 
   assign leaf_result    = u_core.u_datapath.post_leaf;
   assign info_queued    = decoding_q && (walk_state == WALK_LEAF) && !leaf_result
@@ -601,8 +647,8 @@ module hfs_progress_formal
       end
       if (decoding_q) begin
         assert (cycles_q < COUNT_W'(PROVED + W_BACKLOG));
-        assert (SUM_W'(dwell) <= cost_of(node_stage) + siblings_of(node_stage, node_index)
-                                 + SUM_W'(W_END));
+        assert (SUM_W'(dwell) <= cost_of(node_stage, node_index)
+                                 + siblings_of(node_stage, node_index) + SUM_W'(W_END));
         assert (SUM_W'(cycles_q) + potential <= SUM_W'(PROVED) + SUM_W'(excess_q));
         assert (SUM_W'(excess_q) + SUM_W'(backlog_cost) <= SUM_W'(W_BACKLOG));
         assert (dwell < DWELL_W'(node_weight + SUM_W'(W_END)));
@@ -631,23 +677,32 @@ module hfs_progress_formal
         assert ((walk_state >= WALK_ISSUE) && (walk_state <= WALK_END));
         if (walk_state == WALK_ISSUE) begin
           assert ((walk_stage == STAGE_W'(CODE_LOG2)) && (walk_index == '0));
-          assert ((pending == '0) && (issued_q == '0) && !in_op_q);
-          assert (queue_count == QUEUE_W'(!opened_q));
-          assert (!u_core.u_sequencer.op_g && (u_core.u_sequencer.op_row == '0));
-          assert (node_stage == STAGE_W'(CODE_LOG2));
+          assert (int'(u_core.u_sequencer.op_row) <= ROOT_ROWS);
+          if (u_core.u_sequencer.op_g) begin
+            assert (u_core.u_sequencer.op_row != '0);
+            assert (in_op_q && (op_stage_q == STAGE_W'(CODE_LOG2 - 1)));
+            assert ((node_stage == STAGE_W'(CODE_LOG2 - 1)) && (node_index == NODE_W'(1)));
+            assert (node_weight == node_weight_of(node_stage, node_index));
+          end else begin
+            assert (pending == '0);
+            assert (issued_q == WINDOW'((1 << u_core.u_sequencer.op_row) - 1));
+            assert (in_op_q == (u_core.u_sequencer.op_row != '0));
+            assert (queue_count == QUEUE_W'(!opened_q));
+            assert (node_stage == STAGE_W'(CODE_LOG2));
+          end
         end
         if ((walk_state == WALK_FINISH) || (walk_state == WALK_END)) begin
           assert (walk_stage < STAGE_W'(CODE_LOG2));
           assert (walk_index < NODE_W'(N >> walk_stage));
           assert ((node_stage == walk_stage) && (node_index == walk_index));
-          assert (node_weight == weight_of(walk_stage, lookup(walk_stage, walk_index)));
+          assert (node_weight == node_weight_of(walk_stage, walk_index));
         end
         if ((walk_state >= WALK_ARRIVE) && (walk_state <= WALK_COMPLETE)) begin
           assert (walk_stage < STAGE_W'(CODE_LOG2));
           assert (walk_index < NODE_W'(N >> walk_stage));
           assert (walk_type == lookup(walk_stage, walk_index));
           assert ((node_stage == walk_stage) && (node_index == walk_index));
-          assert (node_weight == weight_of(walk_stage, walk_type));
+          assert (node_weight == node_weight_of(walk_stage, walk_index));
           for (int level = 0; level < CODE_LOG2; level++) begin
             if ((STAGE_W'(level) >= walk_stage) && !walk_index[level-int'(walk_stage)]) begin
               assert (walk_right[level]
@@ -769,8 +824,17 @@ module hfs_progress_formal
       // Dwell in each wait state
       if (decoding_q) begin
         case (walk_state)
-          WALK_ISSUE: assert (dwell == DWELL_W'(1));
-          WALK_ARRIVE: assert ((arrival || backlog_q) && (dwell == '0));
+          WALK_ISSUE: begin
+            if (u_core.u_sequencer.op_g) begin
+              assert (dwell == DWELL_W'(u_core.u_sequencer.op_row) - DWELL_W'(1));
+            end else begin
+              assert (dwell == DWELL_W'(1) + DWELL_W'(u_core.u_sequencer.op_row));
+            end
+          end
+          WALK_ARRIVE: begin
+            assert (arrival || backlog_q || (arrive_dwell != '0));
+            assert (dwell == arrive_dwell);
+          end
           WALK_LEAF: begin
             assert (dwell == (leaf_result ? DWELL_W'(1) : (ranking || info_queued) ? DWELL_W'(2)
                               : assigning ? DWELL_W'(3) : DWELL_W'(4)));
@@ -800,10 +864,10 @@ module hfs_progress_formal
           WALK_FINISH: begin
             assert (!u_core.u_datapath.exec_valid);
             if (u_core.u_datapath.post_valid) begin
-              assert (dwell == DWELL_W'(1));
+              assert (dwell == DWELL_W'(1) + arrive_dwell);
             end
             if (u_core.u_datapath.final_rate0) begin
-              assert (dwell <= DWELL_W'(2));
+              assert (dwell <= DWELL_W'(2) + arrive_dwell);
             end
             assert (SUM_W'(dwell) <= node_weight + SUM_W'(W_END - 2));
             if (!u_core.u_sequencer.released) begin
