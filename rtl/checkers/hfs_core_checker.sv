@@ -8,7 +8,8 @@ module hfs_core_checker
     parameter int L_MAX         = 8,
     parameter int STAGES        = N_LOG2_MAX,
     parameter int REQUEST_DEPTH = 4,
-    parameter int REQUEST_W     = 3 + PI_W + L_MAX * METRIC_W
+    parameter int REQUEST_W     = 3 + PI_W + L_MAX * METRIC_W,
+    parameter int ROW_INDEX_W   = $clog2(N_MAX / (2 * ROW_LLRS))
 ) (
     input logic clk,
     input logic rst_n,
@@ -120,7 +121,9 @@ module hfs_core_checker
     input logic                   node_leaf,
     input logic                   node_rate1,
     input logic [LIST_SIZE_W-1:0] path_list_size,
-    input logic [      L_MAX-1:0] path_live
+    input logic [      L_MAX-1:0] path_live,
+    input logic                   op_g,
+    input logic [ROW_INDEX_W-1:0] op_row
 );
 
   localparam int LANE_INDEX_W = (L_MAX > 1) ? $clog2(L_MAX) : 1;
@@ -813,6 +816,17 @@ module hfs_core_checker
       start |=> (walk_state == WALK_ISSUE) && (pending == '0) && !exec_valid && !post_valid
                 && (queue_count == QUEUE_W'(!opened)));
 
+  // Rows of the root's f and g
+  a_root_f_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && (walk_state == WALK_ISSUE) && (node_stage == STAGE_W'(n_log2)) && !op_g
+      |-> (pending == '0) && (queue_count == QUEUE_W'(!opened)) && (in_op == (op_row != '0)));
+
+  a_root_g_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && (walk_state == WALK_ISSUE) && (node_stage == STAGE_W'(n_log2)) && op_g
+      |-> in_op && (op_row != '0));
+
   // Waits counted without stalls
   a_leaf_queued_selection :
   assert property (@(posedge clk) disable iff (!rst_n) (walk_state == WALK_LEAF) |-> $onehot(
@@ -1000,5 +1014,7 @@ bind hfs_scl_core hfs_core_checker #(
     .node_leaf     (u_sequencer.node_leaf),
     .node_rate1    (u_sequencer.node_rate1),
     .path_list_size(u_path_unit.list_size),
-    .path_live     (u_path_unit.live)
+    .path_live     (u_path_unit.live),
+    .op_g          (u_sequencer.op_g),
+    .op_row        (u_sequencer.op_row)
 );
