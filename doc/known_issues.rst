@@ -35,10 +35,15 @@ is known to fail.
        check is ``gl-reset`` in Icarus. Neither target runs in CI, because both need
        the netlist of ``make synth``.
    * - Progress proof scope
-     - ``hfs_progress/prove`` and ``hfs_progress/hold_prove`` close at k = 6 for the
-       decode core at ``L_MAX`` = 2 and N = 32 only, ``hold_prove`` with the builder's
-       ready free. Larger N and ``L_MAX`` are covered only by the core-checker
+     - The ``hfs_progress`` proofs close at k = 6 for the decode core at ``L_MAX`` = 2
+       and N = 32 and 64 only, ``hold_prove`` and ``hold_prove_n64`` with the builder's
+       ready free. N above 64 and larger ``L_MAX`` are covered only by the core-checker
        assertions in simulation, not by the proofs.
+   * - Request queue full behind a held outcome
+     - No core test fills the sequencer's request queue while the builder holds an
+       outcome. A request-room fault that overfills it passes ``core/sweep.1``,
+       ``core/random.1`` and ``core/bound.1`` and is caught only by
+       ``hfs_progress/hold_prove``.
    * - Scheduler proof scope
      - ``hfs_search_scheduler/prove`` closes at k = 2 for jobs of up to 9 descriptors
        in the full 48-entry scheduler. Longer jobs are checked only by the checker's

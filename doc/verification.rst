@@ -388,14 +388,15 @@ Unit                        Properties                                          
                             with the operations, remaps, combines and starts
                             free within the sequencer's rules and the macro
                             write one cycle late
-``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32, with      k-induction, k = 6
-                            free code tables, keeps the rules that the
+``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32 and 64,    k-induction, k = 6
+                            with free code tables, keeps the rules that the
                             ownership proof assumes and ends a decode within
-                            231 cycles with the outcome always taken
-                            (``prove``), or within 237 cycles in which no
-                            outcome is held with the builder's ready free
-                            (``hold_prove``), where the specification's bound
-                            scaled to N = 32 is 311
+                            231 cycles at N = 32 and 457 at N = 64 with the
+                            outcome always taken (``prove``, ``prove_n64``),
+                            or within 237 and 463 cycles in which no outcome
+                            is held with the builder's ready free
+                            (``hold_prove``, ``hold_prove_n64``), where the
+                            specification's bound scaled to N = 32 is 311
 ==========================  ==================================================  ===================
 
 The scheduler harness closes its induction with a model of the search rules of the
@@ -452,7 +453,14 @@ weight of a split, a rate-0 node, a leaf or a rate-1 node by one makes both indu
 fail, so those weights are exact at N = 32. The start and end weights are not tight.
 Both tasks still pass with the start weight at 2 and the end weight at 4 (each lowered
 alone), so the bounds of 231 and 237 are at least two cycles above the longest decode.
-The exact counts rest on every operation being a single row, which holds only at N = 32.
+
+At N = 64 the root's f and g take two rows each, and every other operation one. The
+harness charges the f's second row to the root and the g's second row to the root's
+right child, which it takes as reached at the g's first row, so the counts stay exact.
+The weights were not lowered one by one at N = 64, but with the row charge removed
+``prove_n64`` fails. The N = 64 tasks check the proved figure against 2,400 cycles, the
+specification's bound at N = 512, because none is given at N = 64. Past N = 64 nodes
+below the root have operations of several rows, which the harness does not model.
 
 In the ``prove`` task the outcome is taken in the cycle it is offered, so the request
 queue is always empty. The ``hold_prove`` task sets the harness parameter ``HOLD``, which
@@ -463,36 +471,53 @@ the queue full. The harness calls a cycle in which the walk waits only for the q
 stall. The count at the current node stands still in a stall, so the exact counts above
 still hold, and a stall in a cycle in which the outcome is not held counts as excess. The
 decode count skips the cycles in which the outcome is held (valid and not ready). The
-induction shows that the count plus the potential never exceeds 231 plus the excess, and
-that the excess plus a backlog measure never exceeds six. The measure is the number of
+induction shows that the count plus the potential never exceeds the bound with the
+outcome taken (231 at N = 32) plus the excess, and that the excess plus a backlog measure never exceeds six. The measure is the number of
 queued requests and rows in flight, plus two while the previous outcome is still valid.
 The queue invariants give the order of its contents: DEC_START only at the head and only
 until the path unit takes it, and a selection or DEC_END only last and only in the state
 that awaits it. They also tie the path unit's list size and lanes to the sequencer's
 once DEC_START is taken. Because the builder's handshake rules are not assumed, the proof
 holds for any pattern of ready, and a decode never hangs while the builder takes
-outcomes. Both tasks run the same assertions. Without ``HOLD`` the harness also asserts
+outcomes. All tasks run the same assertions. Without ``HOLD`` the harness also asserts
 that no backlog ever forms, which brings the rules back to their form with an empty
-queue, and the excess stays zero. The ``hold_cover`` task runs to depth 36, because a
-held outcome needs a decode before the one that waits for it. It reaches a decode that
-ends after stalls outside a held outcome, a leaf with the queue full and a stall of the
-rate-1 bits. In ``make formal``, two tasks at a time, ``prove`` took 11 s, ``hold_prove``
-21 s, ``cover`` 20 s and ``hold_cover`` 52 s.
+queue, and the excess stays zero. The ``hold_cover`` and ``hold_cover_n64`` tasks run to
+depth 36, because a held outcome needs a decode before the one that waits for it. They
+reach a decode that ends after stalls outside a held outcome, a leaf with the queue full
+and a stall of the rate-1 bits. The run times in ``make formal``, two tasks at a time,
+are given below.
 
-The core checker asserts the same rules in every test. The wait lengths with no outcome
+======================  ==========
+Task                    Time
+======================  ==========
+``prove``               9 s
+``cover``               18 s
+``hold_prove``          23 s
+``hold_cover``          55 s
+``prove_n64``           17 s
+``hold_prove_n64``      38 s
+``hold_cover_n64``      121 s
+======================  ==========
+
+The core checker asserts the same rules in every bench that binds it. With the rules
+below added, ``core/sweep.1``, ``core/random.1``, ``core/bound.1``, ``top/backpressure.1``,
+``top/holdoff.1`` and ``top/job_blind_l2.1`` were run and pass. The wait lengths with no outcome
 held are ``a_leaf_time``, ``a_settle_time``, ``a_fork_time`` and ``a_bits_time``. The
 queue order, the opening of a decode and the stalls behind a held outcome are
 ``a_queue_pending_room`` to ``a_excess_budget``, with the waits counted without stalls
-(``a_leaf_stall_time``, ``a_fork_stall_time`` and ``a_finish_time``). The checker asserts
-the root operation's rule only in the cycle after a start, because above N = 32 that
-operation has more than one row. The cost measure and its weights hold only at N = 32, so
-they are not in the checker.
+(``a_leaf_stall_time``, ``a_fork_stall_time`` and ``a_finish_time``). The rows of the
+root's f and g are ``a_issue_from_root``, ``a_root_f_rows`` and ``a_root_g_rows``, which
+hold at every N. The cost measure and its weights hold only at N = 32 and 64, so they are
+not in the checker.
 
 Planted one-line faults in a copy of the core were run against ``hold_prove``. Each of
 the four below leaves the induction undecided, so the task fails. A bounded run of the
 same harness from reset then gives the failing trace named in the table, within 30
 cycles. The ``prove`` task passes on all four, because each shows only behind a held
-outcome or with ready low.
+outcome or with ready low. The request-room fault also fails ``hold_prove_n64``. Built
+into the core bench, the same fault passes ``core/sweep.1``, ``core/random.1`` and
+``core/bound.1`` with no assertion failing, so those tests do not fill the request queue
+behind a held outcome, and only the proof covers that case.
 
 ============================================================  ===================================
 Fault                                                         Failing trace
