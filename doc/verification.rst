@@ -484,19 +484,19 @@ that no backlog ever forms, which brings the rules back to their form with an em
 queue, and the excess stays zero. The ``hold_cover`` and ``hold_cover_n64`` tasks run to
 depth 36, because a held outcome needs a decode before the one that waits for it. They
 reach a decode that ends after stalls outside a held outcome, a leaf with the queue full
-and a stall of the rate-1 bits. The run times in ``make formal``, two tasks at a time,
-are given below.
+and a stall of the rate-1 bits. The run times of one full ``make formal``, two tasks at
+a time, are given below.
 
 ======================  ==========
 Task                    Time
 ======================  ==========
-``prove``               9 s
-``cover``               18 s
-``hold_prove``          23 s
-``hold_cover``          55 s
-``prove_n64``           17 s
-``hold_prove_n64``      38 s
-``hold_cover_n64``      121 s
+``prove``               13 s
+``cover``               22 s
+``hold_prove``          29 s
+``hold_cover``          60 s
+``prove_n64``           20 s
+``hold_prove_n64``      50 s
+``hold_cover_n64``      126 s
 ======================  ==========
 
 The core checker asserts the same rules in every bench that binds it. With the rules
