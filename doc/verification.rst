@@ -90,7 +90,8 @@ The unit benches run the tests below, named as in the test list of the Makefile.
 +-------------------------+--------------------------------------------------------------------+
 | ``rate/random``         | random stream lengths and LLR profiles (full scale included),      |
 |                         | random candidates and random core reads and writes, with the next  |
-|                         | stream offered during a job                                        |
+|                         | stream offered during a job. Every full CORESET has a candidate on |
+|                         | its last CCE, so every seed reads the last store row               |
 +-------------------------+--------------------------------------------------------------------+
 | ``rate/small_codes``    | every payload size A at levels 1 and 2, with shortening and        |
 |                         | puncturing, under random core reads that deny store grants, so     |

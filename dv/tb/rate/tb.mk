@@ -37,6 +37,7 @@ RATE_TESTS := \
 	rate/random.1 \
 	rate/random.2 \
 	rate/random.3 \
+	rate/random.1228 \
 	rate/reset.1 \
 	rate/small_codes.1 \
 	rate/small_codes.2

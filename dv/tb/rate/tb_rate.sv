@@ -748,6 +748,27 @@ module tb_rate;
         candidates.shuffle();
       end
 
+      // Only a candidate on the last CCE reads the last store row, so every
+      // full CORESET gets one, or a seed can miss that read
+      if (coreset.cce_count == CCE_DEPTH) begin
+        candidate_t last;
+        int         level;
+        bit         on_last;
+        on_last = 1'b0;
+        foreach (candidates[index]) begin
+          if (!candidates[index].pbch &&
+              candidates[index].first_cce + candidates[index].agg_level == CCE_DEPTH)
+            on_last = 1'b1;
+        end
+        if (!on_last) begin
+          level = AGG_LEVELS[$urandom_range($size(AGG_LEVELS)-1)];
+          last = pdcch_candidate(level, CCE_DEPTH,
+                                 A_MIN + $urandom_range(largest_payload(level) - A_MIN));
+          last.first_cce = CCE_DEPTH - level;
+          candidates.insert($urandom_range(candidates.size()), last);
+        end
+      end
+
       // The next CORESET is offered while this one is loaded, and must wait
       // for the end of the job
       overlap = (number + 1 < RANDOM_CORESETS) && ($urandom_range(1) != 0);
