@@ -1825,12 +1825,13 @@ package hfs_tb_pkg;
     // ------------------------------------------------------------------------
 
     task automatic test_start_order();
-      tb_job        first;
-      tb_job        second;
-      tb_job        third;
-      logic  [31:0] value;
-      bit           aborted;
-      int           beats;
+      tb_job                  first;
+      tb_job                  second;
+      tb_job                  third;
+      logic            [31:0] value;
+      bit                     aborted;
+      int                     beats;
+      longint unsigned        discard_edge;
 
       env.load_library();
       env.sink.ready_percent = 80;
@@ -1913,16 +1914,25 @@ package hfs_tb_pkg;
       first.release_model();
       second.release_model();
 
-      // DISCARD during a stream has no effect on it
+      // DISCARD during a stream has no effect on it. The DISCARD is written
+      // after the fourth beat, so a drawn stream shorter than 16 beats is
+      // redrawn longer, or its TLAST beat can be taken before the DISCARD.
       first = ordered_job("DISCARD during the stream");
+      if (first.beats() < 16) env.random_llrs(first, LLRS_PER_BEAT * env.rng.range(16, 64));
       fork
         env.source.send(first.llr, aborted);
         begin
           while (env.source.taken < 4 && env.source.active) @(posedge env.vif.clk);
           env.apb.write(REG_CTRL, 32'(1 << CTRL_DISCARD_BIT), 4'b1111, 1'b0,
                         "DISCARD during a stream");
+          discard_edge = env.apb.last_edge;
         end
       join
+      check(env.source.last_edge > discard_edge, $sformatf(
+            "TLAST beat taken after the DISCARD (edges %0d and %0d)",
+            env.source.last_edge,
+            discard_edge
+            ));
       env.status(value);
       check(value[STATUS_LOADED] && cce_count_of(value) == first.cce_count(), $sformatf(
             "stream in progress survives DISCARD (STATUS %08h)", value));

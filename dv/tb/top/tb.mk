@@ -73,6 +73,7 @@ TOP_TESTS := \
 	top/empty_job.1 \
 	top/start_order.1 \
 	top/start_order.2 \
+	top/start_order.1007 \
 	top/reset_mid.1 \
 	top/reset_mid.2 \
 	top/backpressure.1 \
