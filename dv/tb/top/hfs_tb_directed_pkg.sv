@@ -1736,9 +1736,14 @@ package hfs_tb_directed_pkg;
       bit too_long = beat_count > MAX_BEATS;
       logic [31:0] value;
 
+      // Soft bits past the store are the opposite full-scale values of the
+      // ones they would overwrite from row 0, because random ones can leave
+      // every record unchanged and fail the check of the dropped beat below
       job.llr.delete();
-      for (int i = 0; i < length; i++)
-        job.llr.push_back(i < base.llr.size() ? base.llr[i] : env.rng.range(-32, 31));
+      for (int i = 0; i < length; i++) begin
+        if (i >= CORESET_LLRS) job.llr.push_back(job.llr[i-CORESET_LLRS] < 0 ? 31 : -32);
+        else job.llr.push_back(i < base.llr.size() ? base.llr[i] : env.rng.range(-32, 31));
+      end
 
       // The last beat must show in the records when it reads a whole CCE
       if (!too_long && length % LLRS_PER_CCE == 0) begin

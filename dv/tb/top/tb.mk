@@ -96,6 +96,7 @@ TOP_TESTS := \
 	top/noise_l8.2 \
 	top/contention.1 \
 	top/stream_edges.1 \
+	top/stream_edges.1026 \
 	top/reset_edges.1 \
 	top/reset_edges.2 \
 	top/clean_sizes.1 \
