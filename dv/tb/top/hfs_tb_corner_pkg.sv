@@ -227,6 +227,11 @@ package hfs_tb_corner_pkg;
           item.payload = edges[slot][env.rng.range(0, edges[slot].size()-1)];
         else item.payload = env.rng.range(A_MIN, top);
         item.profile = n < 2 ? i % 3 : env.rng.range(0, 3);
+
+        // The level-8 candidate of job 1 (A = 12, a rate of 36/512) always
+        // has sign errors, because the drawn ones alone can all fail to
+        // decode and leave FOUND with sign errors unseen
+        if (n == 1 && i == 1) item.profile = PROFILE_FLIPS;
         layout_plan.push_back(item);
         first += level;
       end

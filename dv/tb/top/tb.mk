@@ -100,6 +100,7 @@ TOP_TESTS := \
 	top/reset_edges.1 \
 	top/reset_edges.2 \
 	top/clean_sizes.1 \
+	top/clean_sizes.1243 \
 	top/end_restart.1 \
 	top/overflow_race.1 \
 	top/tlast_start.1 \
@@ -118,6 +119,7 @@ TOP_TESTS := \
 	top_l2/access.1 \
 	top_l2/contention.1 \
 	top_l2/clean_sizes.1 \
+	top_l2/clean_sizes.1243 \
 	top/irq_cross.1 \
 	top/job_boundary.1 \
 	top/shared_key.1 \
