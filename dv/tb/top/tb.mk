@@ -73,6 +73,7 @@ TOP_TESTS := \
 	top/empty_job.1 \
 	top/start_order.1 \
 	top/start_order.2 \
+	top/start_order.1007 \
 	top/reset_mid.1 \
 	top/reset_mid.2 \
 	top/backpressure.1 \
@@ -95,9 +96,11 @@ TOP_TESTS := \
 	top/noise_l8.2 \
 	top/contention.1 \
 	top/stream_edges.1 \
+	top/stream_edges.1026 \
 	top/reset_edges.1 \
 	top/reset_edges.2 \
 	top/clean_sizes.1 \
+	top/clean_sizes.1243 \
 	top/end_restart.1 \
 	top/overflow_race.1 \
 	top/tlast_start.1 \
@@ -116,6 +119,7 @@ TOP_TESTS := \
 	top_l2/access.1 \
 	top_l2/contention.1 \
 	top_l2/clean_sizes.1 \
+	top_l2/clean_sizes.1243 \
 	top/irq_cross.1 \
 	top/job_boundary.1 \
 	top/shared_key.1 \
