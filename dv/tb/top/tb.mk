@@ -22,6 +22,7 @@ top_SRCS  := \
 	dv/tb/top/hfs_tb_control_pkg.sv \
 	dv/tb/top/hfs_tb_edge_pkg.sv \
 	dv/tb/top/hfs_tb_columns_pkg.sv \
+	dv/tb/top/hfs_tb_soak_pkg.sv \
 	dv/tb/top/tb_top.sv
 top_CSRCS := \
 	dv/model/hfs_model_dpi.c \
@@ -127,4 +128,8 @@ TOP_TESTS := \
 	top/chan_columns.1 \
 	top/chan_columns.2 \
 	top/chan_columns.3 \
-	top_l2/chan_columns.1
+	top_l2/chan_columns.1 \
+	top/soak.1 \
+	top/soak.2 \
+	top_l2/soak.1 \
+	top_l2/soak.2

@@ -11,6 +11,7 @@ module tb_top;
   import hfs_tb_control_pkg::*;
   import hfs_tb_edge_pkg::*;
   import hfs_tb_columns_pkg::*;
+  import hfs_tb_soak_pkg::*;
 
   parameter int L_MAX = 8;
 
@@ -81,7 +82,7 @@ module tb_top;
   string      job_path = "";
   int         seed = 1;
   tb_env      env;
-  tb_columns  tests;
+  tb_soak     tests;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) void'($value$plusargs("test=%s", test));

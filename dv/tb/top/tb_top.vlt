@@ -24,6 +24,8 @@ lint_off -rule UNDRIVEN -file "*/hfs_tb_edge_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_edge_pkg.sv"
 lint_off -rule UNDRIVEN -file "*/hfs_tb_columns_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_columns_pkg.sv"
+lint_off -rule UNDRIVEN -file "*/hfs_tb_soak_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/hfs_tb_soak_pkg.sv"
 
 // Each package holds several classes of the bench.
 lint_off -rule DECLFILENAME -file "*/hfs_tb_pkg.sv"
@@ -32,3 +34,4 @@ lint_off -rule DECLFILENAME -file "*/hfs_tb_corner_pkg.sv"
 lint_off -rule DECLFILENAME -file "*/hfs_tb_control_pkg.sv"
 lint_off -rule DECLFILENAME -file "*/hfs_tb_edge_pkg.sv"
 lint_off -rule DECLFILENAME -file "*/hfs_tb_columns_pkg.sv"
+lint_off -rule DECLFILENAME -file "*/hfs_tb_soak_pkg.sv"
