@@ -253,7 +253,7 @@ package hfs_tb_soak_pkg;
       end
 
       // CORESET
-      if (env.rng.chance(40)) begin
+      if (env.committed.size() != 0 && env.rng.chance(40)) begin
         tb_job pick = env.committed[env.rng.range(0, env.committed.size() - 1)];
         if (pick.mode == 0) base = pick;
       end
@@ -454,7 +454,7 @@ package hfs_tb_soak_pkg;
       tb_job job;
 
       // A committed block now and then, else one encoded here
-      if (env.rng.chance(25)) begin
+      if (env.committed.size() != 0 && env.rng.chance(25)) begin
         tb_job pick = env.committed[env.rng.range(0, env.committed.size() - 1)];
         job = new(what);
         job.mode      = 1;
