@@ -242,12 +242,24 @@ below.
 |                          | decode, so the job's last record leaves before the scan passes     |
 |                          | them, with the end of the job held to 8 cycles after that record   |
 +--------------------------+--------------------------------------------------------------------+
+| ``soak``                 | 200 random steps against the model: random jobs over the committed |
+|                          | CORESETs and over noise, DCIs and MIBs encoded in the bench with   |
+|                          | overlapping candidates, shared keys and a repeated RNTI value,     |
+|                          | refused STARTs, budgets 0 to 63, streams before, during and after  |
+|                          | START and past 32 CCEs, the next CORESET held behind a job,        |
+|                          | DISCARD, idle commands, and resets that cut a job, each followed   |
+|                          | by an APB write and a stream beat in the first cycle after it.     |
+|                          | Random reads of STATUS, the counters, the interrupt registers,     |
+|                          | JOB_CFG, the queue and the RNTI table are checked during every     |
+|                          | job, locked writes are refused while its last record is held, and  |
+|                          | irq is checked after W1C and enable writes between steps           |
++--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
 ``pbch_rules``, ``random_list``, ``reset_mid``, ``contention``, ``chan_columns``,
 ``clean_sizes``, ``job_boundary``, ``shared_key``, ``tied_paths``, ``cce_edges``,
-``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4`` and ``job_pbch_l1``. There the
-START of ``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
+``job_blind_l1``, ``job_blind_l2``, ``job_blind_l4``, ``job_pbch_l1`` and ``soak``. There
+the START of ``job_blind_l4`` (L = 4) must be refused with CONFIG_ERR, as the model expects.
 
 4 Assertions
 ============
