@@ -719,8 +719,10 @@ package hfs_tb_soak_pkg;
         base.release_model();
         discard_if_loaded();
         info($sformatf("%s: reset with traffic over blind_lN, phase %0d", what, phase));
-        reset_with_traffic(base, phase, env.rng.range(0, 2), next_cases[env.rng.range(0, 3)], 0,
-                           env.rng.range(0, 4000));
+        // A phase-3 reset comes at least two cycles after the take, because
+        // the held stream's thread only starts once the bench first waits.
+        reset_with_traffic(base, phase, env.rng.range(0, 2), next_cases[env.rng.range(0, 3)], 2,
+                           env.rng.range(2, 3000));
         env.apb.idle_percent = 0;
         adopt_state(what);
       end else begin
