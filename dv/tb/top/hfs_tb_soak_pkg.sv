@@ -412,8 +412,9 @@ package hfs_tb_soak_pkg;
       return job;
     endfunction
 
-    // The ORDER_DURING thread waits for a beat of the second half, so a
-    // stream of a few beats goes in before or after START instead.
+    // The ORDER_DURING thread of run_job waits for half the beats while the
+    // stream is still active, and a stream of a few beats can end before it
+    // looks, so such a stream goes in before or after START instead.
     function order_e soak_order(tb_job job);
       order_e order = env.random_order();
       if (order == ORDER_DURING && job.beats() < 4) order = ORDER_AFTER;
@@ -425,9 +426,18 @@ package hfs_tb_soak_pkg;
     // ------------------------------------------------------------------------
 
     task automatic step_random(string what);
-      tb_job job = soak_random_job(what);
+      tb_job  job = soak_random_job(what);
+      order_e order;
+
+      // Now and then a stream twice as long as the store, so a START
+      // during it lands among the dropped beats
+      if (env.rng.chance(6)) begin
+        int length = LLRS_PER_BEAT * env.rng.range(2 * MAX_BEATS, 2 * MAX_BEATS + 40);
+        while (job.llr.size() < length) job.llr.push_back(env.rng.range(-32, 31));
+      end
+      order = soak_order(job);
       discard_if_loaded();
-      soak_job(job, soak_order(job));
+      soak_job(job, order);
       job.release_model();
     endtask
 
