@@ -249,10 +249,10 @@ below.
 |                          | START and past 32 CCEs, the next CORESET held behind a job,        |
 |                          | DISCARD, idle commands, and resets that cut a job, each followed   |
 |                          | by an APB write and a stream beat in the first cycle after it.     |
-|                          | Random reads of STATUS, the counters, the interrupt registers,     |
-|                          | JOB_CFG, the queue and the RNTI table are checked during every     |
-|                          | job, locked writes are refused while its last record is held, and  |
-|                          | irq is checked after W1C and enable writes between steps           |
+|                          | STATUS, the counters, the interrupt registers, JOB_CFG, the queue  |
+|                          | and the RNTI table are read at random during the jobs, locked      |
+|                          | writes are tried while a job's last record is held, and irq is     |
+|                          | checked after W1C and enable writes between steps                  |
 +--------------------------+--------------------------------------------------------------------+
 
 The ``L_MAX`` = 2 build (``top_l2``) runs ``regs``, ``access``, ``desc_rules``,
