@@ -118,3 +118,23 @@ is known to fail.
    * - ``CNT_CYCLES`` saturation
      - The saturation of ``CNT_CYCLES`` at 2^32-1 is not tested, because a job would
        have to run for 2^32 cycles.
+   * - Seed-dependent test goals
+     - Several random tests end with goals of their own (a read of the last store row,
+       a FOUND record with sign errors, a stream still running at DISCARD, a dropped
+       beat that changes the records), which some seeds did not reach although the
+       records matched the model. In a sweep of about 10,000 runs on new seeds, four
+       such benches failed at about one seed in 250. Each was changed so that its goal
+       is reached by construction, and the failing seed is a test of its own. Other
+       goals of this kind may still miss on seeds that have not been run.
+   * - Soak checks under backpressure
+     - ``soak`` checks the cycle bounds of records only in jobs whose output was always
+       ready, which it rarely draws. It does not judge STREAM_ERR during a job whose
+       own stream overflows, judges LOADED, RECEIVING and CCE_COUNT only from two
+       cycles after the take, and polls the state of a job cut by a reset rather than
+       judging each read. With the assertions off, it did not catch mutant m25 (the
+       scheduler's last-member flag stuck at 1), which the scheduler checker catches.
+   * - START during a short stream in the bench
+     - The bench's job runner, when it starts a job while a stream is being sent,
+       waits for half of the stream's beats. A stream of a few beats could end before
+       it looks and hang the test until the watchdog. No test has shown it, and
+       ``soak`` starts such streams before or after START.
