@@ -18,17 +18,6 @@ is known to fail.
 
    * - Item
      - Reason
-   * - Layout from the present constraint file
-     - Release 1.0 needs every piece laid out from the released RTL and the present
-       constraint file, where port delays are counted from a register clock pin. The
-       control, result, front and channel pieces were laid out that way and pass
-       (README section 6). The core and code pieces were laid out earlier with the port
-       delays counted from the clock port, and their RTL has not changed since. Their
-       layouts were timed against the present file with ``make pnr-report`` and have
-       positive slack at both corners, but neither has been laid out from it. A detailed
-       route takes 8 to 11 GB, so at most two pieces fit beside each other in 24 GB, and
-       a run of the core piece was stopped in detailed routing to free memory for the
-       control piece.
    * - Gate-level checks, one test
      - ``gl-test`` runs one test (``job_blind_l2``, one seed) on the netlist, with
        two-state gates and plain flop models, so X is not propagated there. The X
