@@ -16,7 +16,6 @@ package hfs_demod_pkg;
   localparam int MAX_SYMBOLS = 3;
   localparam int MAX_ANTENNAS = 4;
   localparam int MAX_BUNDLES = 96;
-  localparam int MAX_BEATS = 4608;
   localparam int QUEUE_DEPTH = 8;
   localparam int MAX_SHIFT = 1007;
 
@@ -35,7 +34,6 @@ package hfs_demod_pkg;
   // ==========================================================================
 
   localparam int RE_W = 16;
-  localparam int RES_PER_BEAT = 2;
   localparam int IN_BEAT_W = 64;
   localparam int RB_SUBCARRIERS = 12;
   localparam int RB_PILOTS = 3;
@@ -80,7 +78,6 @@ package hfs_demod_pkg;
   // ==========================================================================
 
   localparam int RING_BEATS = 256;
-  localparam int RING_ROWS = 128;
   localparam int RING_BEAT_ADDR_W = 8;
   localparam int RING_ROW_W = 7;
   localparam int RING_PTR_W = 9;
@@ -117,7 +114,6 @@ package hfs_demod_pkg;
   localparam int OUT_LLRS = 8;
   localparam int OUT_BEAT_W = OUT_LLRS * LLR_W;
   localparam int CCE_LLRS = 108;
-  localparam int REG_LLRS = 2 * REG_DATA_RES;
 
   // ==========================================================================
   // Configuration
