@@ -36,6 +36,13 @@ PIECE.front      = hfs_front_layout      L_MAX 2
 PIECE.chan       = hfs_chan_layout
 PIECE.core       = hfs_core_layout       L_MAX 2
 PIECE.code       = hfs_code_layout
+PIECE.demod      = hfs_demod_top
+
+# The PDCCH demodulator is a block of its own with its own file list and
+# macros. It is synthesized whole.
+ifeq ($(HFS_PIECE),demod)
+  HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_demod_top.f
+endif
 
 ifeq ($(PIECE.$(HFS_PIECE)),)
   $(error unknown HFS_PIECE '$(HFS_PIECE)')
@@ -70,15 +77,25 @@ export SYNTH_ARGS            = -noabc
 export ADDER_MAP_FILE        =
 export SYNTH_MEMORY_MAX_BITS = 6144
 
+# The demodulator has an area limit of its own that is tighter than its timing,
+# so ABC maps it with the flow's area script. Its setup margin is checked by
+# the same report.
+ifeq ($(HFS_PIECE),demod)
+  export ABC_AREA = 1
+endif
+
 # ----------------------------------------------------------------------------
 # Corners and macros
 # ----------------------------------------------------------------------------
-# The register-file macro has one timing view, so the same library is read
-# at both corners.
+# Each macro has one timing view, so the same library is read at both
+# corners.
 
-MACRO_NAME                = fakeregfile_32x46
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/$(MACRO_NAME).lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/$(MACRO_NAME).lib
+MACRO_NAMES               = fakeregfile_32x46
+ifeq ($(HFS_PIECE),demod)
+  MACRO_NAMES             = fakeregfile_128x64 fakeram7_128x64
+endif
+export ADDITIONAL_LEFS    = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS    = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export GDS_ALLOW_EMPTY    = fake.*
 
 export CORNER             = WC

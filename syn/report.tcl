@@ -10,6 +10,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set max_cell_area_mm2 0.05
 set max_macro_bits    72000
+if { [info exists ::env(HFS_PIECE)] && $::env(HFS_PIECE) eq "demod" } {
+  set max_cell_area_mm2 0.01
+  set max_macro_bits    49152
+}
 set max_layout_cells  40000
 set min_slack_ps      0.0
 set synth_margin_ps   300.0
