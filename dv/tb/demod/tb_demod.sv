@@ -57,7 +57,7 @@ module tb_demod;
       "random":          return 6_000_000;
       "corner_mappings": return 3_000_000;
       "shift":           return 3_000_000;
-      "soak":            return 4_000_000;
+      "soak":            return 1_200_000;
       default:           return 2_000_000;
     endcase
   endfunction
