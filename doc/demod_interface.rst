@@ -192,13 +192,17 @@ map of TS 38.331 frequencyDomainResources with group 0 in bit 0. The CRB offset 
 common resource block index of the first RB of group 0 relative to the DMRS reference
 point (zero for CORESET 0, whose reference is its own lowest RB).
 
+``irq`` is high in every cycle in which a bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both one, and low while ``rst_n`` is low. It is formed from the two
+registers without a further flop, so it changes in the cycle in which they do.
+
 The measurement registers (0x040 to 0x058) are written when a load ends good, in the
 cycle in which ``READY`` is set, and hold their values until the next good load. Their
 48-bit values are read as two registers, with no snapshot between the two reads, so
 software reads them while no load runs. The estimates they allow are
 
 - noise variance σ² = 2048 × ENERGY / WEIGHT in input units squared, and
-- mean energy of the smoothed pilots = POWER / COUNT, which is 2|h|² in input units
+- mean energy of the smoothed pilots = POWER / COUNT, which is 2 abs(h)² in input units
   squared, because the LS estimates carry a factor √2 (section 10.3).
 
 5 Input stream
@@ -273,8 +277,8 @@ reset, so clearing ``LOAD_DONE`` never stops an image.
 A load whose length is wrong sets ``LENGTH_ERROR`` and never sets ``READY``.
 
 - A beat with ``s_axis_tlast`` before beat B (an early TLAST) ends the load in the
-  cycle it is taken. ``LOADING`` clears and ``s_axis_tready`` is low from the next
-  cycle.
+  cycle it is taken. ``s_axis_tready`` is low from the next cycle, and ``LOADING``
+  clears within two cycles.
 - Beat B without ``s_axis_tlast`` (a missing TLAST) sets ``DRAINING``. Every later beat
   is taken and dropped, up to and including the next beat with ``s_axis_tlast``, which
   clears ``LOADING`` and ``DRAINING``.
@@ -325,8 +329,9 @@ in the cycle of its access phase.
 
 1. L is not 1, 2, 4, 8 or 16: refused with ``pslverr`` and ``IMAGE_ERROR``.
 2. Eight commands wait: refused with ``pslverr`` and ``IMAGE_ERROR``.
-3. No load is in progress and ``READY`` is clear, or the load in progress is draining:
-   dropped with ``IMAGE_ERROR``, with no ``pslverr``.
+3. No load is in progress and ``READY`` is clear, or the load in progress has failed
+   (an ABORT or a length error has ended it, and ``LOADING`` has not yet cleared or it
+   is draining): dropped with ``IMAGE_ERROR``, with no ``pslverr``.
 4. floor(N_CCE / L) is zero for the shadow's N_CCE: dropped with ``IMAGE_ERROR``, with
    no ``pslverr``.
 5. Otherwise the command joins the queue.
@@ -375,6 +380,8 @@ ABORT and the cycle in which ``READY`` would set    ``READY`` stays clear
 ``READY`` sets                                      and queued, then runs
 ``IMAGE_CMD`` write and a length error              the command is judged as during the load,
                                                     queued, and dropped with the others
+ABORT and a length error                            the waiting commands are dropped with
+                                                    ``IMAGE_ERROR``
 ``IMAGE_CMD`` write and an image start              the started command leaves the queue first,
                                                     so a full queue accepts the write
 Configuration write and START in one access         impossible, one register per access
@@ -383,7 +390,7 @@ Configuration write and START in one access         impossible, one register per
 9 Reset
 =======
 
-``rst_n`` resets every unit. While it is low, ``s_axis_tready``, ``m_axis_tvalid`` and
+``rst_n`` resets every unit, and one cycle low is a full reset. While it is low, ``s_axis_tready``, ``m_axis_tvalid`` and
 ``pready`` are low, and ``irq`` is low. Reset clears ``READY``, empties the command
 queue, clears every status bit, measurement register and the shadow, and sets every
 configuration register to its reset value. All three ports work normally in the first
@@ -398,7 +405,7 @@ decoder together.
 ============
 
 All values are integers. ``>>`` is an arithmetic shift right (a floor division by a
-power of two), sat(x, a) clamps x to the range -a to a, and |x| is the absolute value.
+power of two), sat(x, a) clamps x to the range -a to a, and abs(x) is the absolute value.
 
 10.1 Configuration
 ------------------
@@ -490,19 +497,19 @@ pilots of its region, weighted in quarters, as listed below. P0, P1 and P2 are t
 RB's pilots on subcarriers 1, 5 and 9, P2⁻ is pilot 2 of the RB below it in the
 region, and P0⁺ is pilot 0 of the RB above it in the region.
 
-==========  ====================  ===================================================
-Subcarrier  Estimate              At a region edge
-==========  ====================  ===================================================
-0           (P2⁻ + 3 P0 + 2) >> 2  P0, when the RB is the lowest of its region
+==========  ========================  ============================================
+Subcarrier  Estimate                  At a region edge
+==========  ========================  ============================================
+0           (P2⁻ + 3 P0 + 2) >> 2     P0, when the RB is the lowest of its region
 2           (3 P0 + P1 + 2) >> 2
 3           (2 P0 + 2 P1 + 2) >> 2
 4           (P0 + 3 P1 + 2) >> 2
 6           (3 P1 + P2 + 2) >> 2
 7           (2 P1 + 2 P2 + 2) >> 2
 8           (P1 + 3 P2 + 2) >> 2
-10          (3 P2 + P0⁺ + 2) >> 2  P2, when the RB is the highest of its region
-11          (2 P2 + 2 P0⁺ + 2) >> 2 P2, when the RB is the highest of its region
-==========  ====================  ===================================================
+10          (3 P2 + P0⁺ + 2) >> 2     P2, when the RB is the highest of its region
+11          (2 P2 + 2 P0⁺ + 2) >> 2   P2, when the RB is the highest of its region
+==========  ========================  ============================================
 
 Each part is computed alike. The estimates are the same for every symbol of the RB.
 
@@ -523,10 +530,10 @@ mantissas are at least as precise as with one exponent for the RB.
 
 The nine data REs of REG r (RB n, symbol l), in increasing subcarrier, give 18 parts
 v. The REG's exponent x is the smallest value from 0 to 15 for which
-|v| >> (12 + x) is at most 63 for all 18 parts, or 15 when there is none. Each part
+abs(v) >> (12 + x) is at most 63 for all 18 parts, or 15 when there is none. Each part
 is kept as the 7-bit mantissa
 
-  μ = sign(v) × min(63, |v| >> (12 + x))
+  μ = sign(v) × min(63, abs(v) >> (12 + x))
 
 which is symmetric about zero.
 
@@ -535,11 +542,11 @@ which is symmetric about zero.
 
 Sums run over every antenna, every pilot p of the CORESET and, for E, every symbol l.
 
-- E = Σ |e_l,p - ĥ_p|², the residual energy of the per-symbol LS estimates against the
+- E = Σ abs(e_l,p - ĥ_p)², the residual energy of the per-symbol LS estimates against the
   smoothed estimate of their pilot (48 bits).
 - Q = Σ D × w(n_p), the degrees of freedom in units of 1/4096 (24 bits), with the
   weights of the table below, w(n) being 4096(1 - 1/n) rounded to the nearest integer.
-- P = Σ |ĥ_p|², the energy of the smoothed pilots (48 bits).
+- P = Σ abs(ĥ_p)², the energy of the smoothed pilots (48 bits).
 
 =====  =====  =====  =====  =====  =====  =====  =====
 n      w(n)   n      w(n)   n      w(n)   n      w(n)
@@ -549,8 +556,13 @@ n      w(n)   n      w(n)   n      w(n)   n      w(n)
 3      2731   6      3413   10     3686
 =====  =====  =====  =====  =====  =====  =====  =====
 
-|v|² is v_I² + v_Q². The noise variance is σ² = 2048 × E / Q, because each residual
+abs(v)² is v_I² + v_Q². The noise variance is σ² = 2048 × E / Q, because each residual
 has expected energy 2σ²(1 - 1/n).
+
+The sums take every pilot position of the CORESET. With ``PRECODER_ALL`` zero a
+transmitter may send the DMRS only in the bundles that carry a PDCCH, and the pilots of
+the other bundles then hold noise alone. Their residuals have the same expected energy,
+so σ² stays unbiased, but P then counts them as pilots of zero power.
 
 Q is zero exactly when D is 1 and W is 1. The load then uses E' = ``FALLBACK`` and
 Q' = 2048, so that σ² is the fallback value, and sets ``NOISE_FALLBACK``. Otherwise it
@@ -581,7 +593,7 @@ Part μ of REG r with exponent x gives the product p = μ × g and the shift s =
 The LLR before descrambling is
 
 - sat(p × 2^(-s), 31) when s is zero or less, and
-- sat(sign(p) × ((|p| + 2^(s-1)) >> s), 31) when s is positive,
+- sat(sign(p) × ((abs(p) + 2^(s-1)) >> s), 31) when s is positive,
 
 which rounds halves away from zero, so equal magnitudes of either sign give equal
 magnitudes.

@@ -77,13 +77,6 @@ export SYNTH_ARGS            = -noabc
 export ADDER_MAP_FILE        =
 export SYNTH_MEMORY_MAX_BITS = 6144
 
-# The demodulator has an area limit of its own that is tighter than its timing,
-# so ABC maps it with the flow's area script. Its setup margin is checked by
-# the same report.
-ifeq ($(HFS_PIECE),demod)
-  export ABC_AREA = 1
-endif
-
 # ----------------------------------------------------------------------------
 # Corners and macros
 # ----------------------------------------------------------------------------
