@@ -204,3 +204,98 @@ those of the specification.
        ``a_double_has_one_copy`` and ``a_double_small_codes``, and the cover points
        ``c_double_write_n128_puncturing``, ``c_double_write_n128_shortening``,
        ``c_double_write_n256_puncturing`` and ``c_double_write_n256_shortening``.
+
+2 PDCCH demodulator
+===================
+
+The plan of the PDCCH demodulator was reviewed before its design against the
+requirements and the decoder's interface specification. The review checked the DMRS
+positions and c_init, the restart of the scrambling sequence at each candidate, the RE
+mapping order, the interleaver and bundle sizes, the alignment of candidates to
+multiples of L, that one image per level places every candidate where the decoder
+reads it (ceil(13.5 N_CCE) beats give the decoder a CCE count of N_CCE at odd and even
+N_CCE), the LLR factor and the residual variance, the macro types and bits (49,152,
+with no margin), the output bandwidth and the cycle targets, and found that they hold.
+
+Each finding below was shown with a failing case. Section numbers in the table are
+those of the demodulator interface specification, and the tests are those of the
+``demod`` and ``demod_emitter`` benches and the model check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-14
+     - READY was a write-one-to-clear interrupt bit that also gated images. A handler
+       clears every status bit at READY and then queues levels 1, 2, 4 and 8, and all
+       four commands are dropped with IMAGE_ERROR, so the decoder never gets the
+       CORESET.
+     - High
+     - ``READY`` is a read-only state bit, cleared only by START, ABORT and reset. The
+       interrupt cause is ``LOAD_DONE``. Commands can be queued from START on and wait
+       for ``READY`` (sections 6.2 and 7.1).
+     - Test ``demod/handler.1``: the handler clears every status bit at LOAD_DONE and
+       queues four images, all bit-exact with the model, and commands queued during
+       the load run after it.
+   * - DR-15
+     - CORESET 0 of 48 RBs, one symbol, interleaved with 8 bundles and n_shift equal
+       to a cell identity of 500. One conditional subtraction gives f(0) = 492 instead
+       of 4, outside the owner table, and every interleaved image is wrong.
+     - High
+     - n_shift is 0 to 1007 and is reduced modulo the bundle count by a shift-subtract
+       remainder once per load (sections 10.1 and 10.11).
+     - Tests ``demod/shift.1`` and ``demod_emitter/shift.1`` with n_shift of 0,
+       N_B - 1, N_B, 274 and 1007, bit-exact, and the owner-table check of the model
+       check ``script/demod-model`` against an independent interleaver.
+   * - DR-16
+     - Configuration writes were refused only during a load or an image. A driver
+       writes the next slot's CORESET (one symbol, 24 RBs) before asking for this
+       slot's level-2 image (two symbols, 48 RBs). The image is 54 beats instead of 216
+       and reads the wrong rows, with no error.
+     - Medium
+     - START copies the configuration into a shadow, and the load and its images use
+       only the shadow (sections 4.1 and 6.1).
+     - Test ``demod/config_writes.1``: the next configuration and a new LLR scale are
+       written between the images and during one, and the images match the model of
+       the first configuration.
+   * - DR-17
+     - START, then ABORT before the upstream sends anything. The intake drains up to
+       TLAST and swallows the next slot's CORESET, so every later START pairs with the
+       wrong REs.
+     - Medium
+     - ABORT drains only a load whose first beat has been taken. Before that it ends
+       the load at once with ``s_axis_tready`` low (section 6.4).
+     - Tests ``demod/abort_load.1`` and ``demod/abort_load.2``: ABORT before the first
+       beat and in mid-load, each followed by a full load that is bit-exact, and the
+       intake-checker assertions ``a_abort_before_first_beat`` and
+       ``a_abort_drains``.
+   * - DR-18
+     - The plan called the pilot LS estimate a sign change and a swap. For pilot bits
+       (0, 0), h = 1 and y = 23170 + j23170, every sign change or swap of y is 45 or
+       135 degrees off, and MRC then puts half the LLRs at zero.
+     - Medium
+     - e_I = a·y_I + b·y_Q and e_Q = a·y_Q - b·y_I with the pilot signs, one addition
+       and one subtraction, the factor √2 absorbed by the gain (section 10.3).
+     - The LS check of ``script/demod-model`` against a double-precision LS on every
+       pilot phase, and every bit-exact test of the ``demod`` and ``demod_backend``
+       benches.
+   * - DR-19
+     - At one symbol and one antenna an RB is 6 beats. With three fixed RB slots, RB n
+       can be read only after RB n + 1 is complete and must be read before RB n + 3
+       starts, so any estimator latency stalls the input on every RB.
+     - Medium
+     - The RB buffer is a ring of 512 REs in input order, and the intake stalls only
+       when a write would overwrite an unread RE (section 12).
+     - Test ``demod/timing.1``, which measures the load time at one symbol and one
+       antenna and at three symbols and four antennas against B + 160 cycles, and the
+       assertions ``a_write_no_overwrite`` of the intake checker and
+       ``a_released_behind_written`` of the combiner checker.
+
+A reset of the demodulator alone in the middle of an image leaves a downstream decoder
+with part of a packet. The specification therefore states that a system resets both
+blocks together (section 9), and the chain test ``chain/reset_mid_image`` does so.
