@@ -127,3 +127,57 @@ is known to fail.
        waits for half of the stream's beats. A stream of a few beats could end before
        it looks and hang the test until the watchdog. No test has shown it, and
        ``soak`` starts such streams before or after START.
+
+2 PDCCH demodulator
+===================
+
+The items below concern the PDCCH demodulator. Every unit of it is in the RTL and
+tested, and none of the items is a known data corruption or hang. No test of its suite
+is known to fail. One target, the standard-cell area, is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Standard-cell area over its limit
+     - ``make synth-demod`` reports 0.0102 mm² of standard cells against the limit of
+       0.01 mm². The first synthesis gave 0.0122 mm². Combining at half the rate, fewer
+       pipeline registers, shared multipliers and a leaner noise unit brought it to
+       0.0102 mm², and the flow's area script for ABC gave 0.0105 mm² on the same RTL,
+       so it is not used. About 2,800 µm² are flops, most of them the pilot buffers of
+       the estimator and combiner (2,520 flops) and the REG exponents (768 flops).
+       Moving the exponents into the 64 unused rows of the data store is the next step.
+   * - Mutant m40 waived
+     - m40 sets the reset value of the noise unit's fallback flag to one. The
+       registers copy the flag only in the cycle in which a load ends, when the noise
+       unit writes it, so the reset value reaches no port and no test can kill it.
+   * - Coverage, proofs, link figures and layout not yet run
+     - The demodulator's RTL is left out of the coverage gate (``COVERAGE_LATER`` in
+       the Makefile), it has no SymbiYosys proof, the link-level comparison of its
+       model with double precision and the perfect-knowledge loss have not been run,
+       and it has no layout piece. These come with the demodulator's closure. The
+       model already has the double-precision and perfect-knowledge modes.
+   * - Unit benches
+     - Only the load back end (estimator, combiner and noise unit) and the emitter have
+       benches of their own. The intake, the DMRS generator, the registers, the ring
+       and the store are tested at the top level and in the chain.
+   * - Signal power with DMRS in used bundles only
+     - With the precoder granularity of the REG bundle, a transmitter may send the DMRS
+       only in the bundles that carry a PDCCH. The residual energy stays unbiased, but
+       ``SIGNAL_POWER`` then counts the empty pilots. The stimulus always sends the
+       DMRS on every RB, so this case is not tested.
+   * - Chain bench timing
+     - The chain bench checks the 480-cycle image bound on its 32-CCE cases but not the
+       load bounds, because its source inserts gaps. The load bounds are measured by
+       ``demod/timing.1`` and ``demod_backend/timing.1``.
+   * - Stimulus regeneration
+     - ``script/demod-stimulus`` regenerates every committed case and compares it byte
+       for byte. The channel draws come from NumPy's generator, and a last-digit
+       difference of ``exp`` on another host could change one rounded input sample and
+       fail the comparison without a design fault.
+   * - Fewer mutants than the decoder
+     - Sixteen mutants were drawn over the demodulator's units (m34 to m49), eight in
+       control logic and eight in the datapath, against the decoder's thirty, to keep
+       the CI run within its time.

@@ -63,7 +63,7 @@ The benches and checks are listed below. All run in ``make test`` unless marked.
 +-------------------------+--------------------------------------------------------------------+
 | ``make formal``         | SymbiYosys proofs (section 6)                                      |
 +-------------------------+--------------------------------------------------------------------+
-| ``make mutants``        | 32 planted faults (section 7)                                      |
+| ``make mutants``        | 48 planted faults (section 7)                                      |
 +-------------------------+--------------------------------------------------------------------+
 | ``make link``           | link-level comparison, outside CI (section 8)                      |
 +-------------------------+--------------------------------------------------------------------+
@@ -481,7 +481,16 @@ the five below leaves the induction undecided, so the task fails. A bounded run 
 original properties alone from reset then gives the failing trace named in the table,
 at 9 descriptors within 20 cycles, or for the last fault at 2 descriptors within 24.
 
-=================================================  ==============================
+=================================================  =====================================
+Fault                                              Failing trace
+=================================================  =====================================
+Record scan does not mark a placed member covered  a descriptor gets a second record
+Issue scan stops only past ``BUDGET``              one hypothesis more than the budget
+Lowest-member search never picks bit 0 of a group  members out of index order
+Issue leaves its wait when the constructor takes   the consumers fall out of step
+Record scan stays at a covered position            the job outlives 4·count + 8 cycles
+=================================================  =====================================
+
 The PBCH slot property is proved in a task of its own, on a harness
 (``hfs_search_scheduler_slot_formal``) in which every input, the whole queue of 48
 included, is free in every cycle and only the busy flag and the buffer state are kept
@@ -626,14 +635,19 @@ properties are about.
 7 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults. The first 30 were drawn
+``dv/mutants/mutants.tsv`` holds 48 deliberate one-line faults. The first 30 were drawn
 once with ``shuf`` over the unit files, half in control logic, and two more were drawn
 in the bank array when it was added, one in control logic and one in the datapath. Row
 m21 left the table when its line in the interleaver table went away, and a third draw
-over the rewritten rate recovery and channel buffer added m33 in control logic. Each is
+over the rewritten rate recovery and channel buffer added m33 in control logic. A
+fourth draw added m34 to m49 over the PDCCH demodulator's units, eight in control logic
+and eight in the datapath, each against a test of the ``demod``, ``demod_backend`` or
+``demod_emitter`` bench. Each is
 applied to its own copy of the tree and run against the test named in its row. A build
 error or a time-out is not counted as a kill. At most two survivors may be waived, each
-with its reason in the table, and no row is waived at present.
+with its reason in the table. One row is waived: m40 changes the reset value of the
+noise unit's fallback flag, which the demodulator's registers copy only in the cycle in
+which a load ends and which is written then, so no port can show it.
 
 Rows m01 and m11 change the reset value of a register whose value cannot reach a port
 (the CCE buffer's read alignment and the sequencer's decided bits). They are proved
@@ -660,3 +674,92 @@ does not compile.
 over AWGN QPSK at three points, 2,000 frames per Es/N0 value, and runs the RTL on 300
 of those frames against the model. It is not part of CI because it takes several
 minutes.
+
+9 PDCCH demodulator
+===================
+
+9.1 Approach
+------------
+
+The demodulator has its own reference model in ``dv/model`` (``hfs_demod_*.c``),
+written in C from the demodulator interface specification alone. It takes the
+configuration registers, the input beats and the image commands, and returns the
+images, the measurement registers and the noise flags. It also has a double-precision
+mode and a perfect-knowledge mode for the link comparison, stage probes for the unit
+benches, and a stimulus generator of random legal loads (QPSK data, the DMRS, a flat or
+three-tap channel per antenna, AWGN and 16-bit rounding), so the benches need no files
+for random tests. The benches call the model over DPI-C.
+
+The chain cases in ``dv/tests/cases/demod_*.load`` are made independently of the model
+by ``dv/scripts/gen_demod_cases.py``. It encodes DCIs with the decoder's stimulus chain,
+scrambles, modulates and maps them by TS 38.211 sections 7.3.2.3 to 7.3.2.5 on top of
+py3gpp's ``nrPRBS`` and ``nrSymbolModulate``, adds the DMRS of section 7.4.1.3, passes
+every antenna through AWGN or a three-tap Rayleigh channel and rounds to 16 bits. Each
+case lists the decoder jobs and the DCIs that must be found or must not.
+
+9.2 Benches and checks
+----------------------
+
+The benches and checks are listed below. All run in ``make test``.
+
+==========================  ==========================================================
+Bench or check              Scope
+==========================  ==========================================================
+``script/demod-model``      DMRS and scrambling sequences against ``nrPRBS``, the LS
+                            estimate against double precision on every pilot phase,
+                            every stage against a Python reading of the
+                            specification, the legality rules, the bit-true against
+                            the double-precision mode, and the bundle owners and
+                            candidate order against TS 38.211 section 7.3.2.2
+``script/demod-stimulus``   committed cases equal their generator, the DMRS equals
+                            ``nrPRBS``, the candidate order equals the
+                            specification's, and every DCI of every case decodes as
+                            its expectation says in floating point with perfect and
+                            LS channels, with 6-bit LLRs and with 3 dB of margin
+``demod_backend``           estimator, combiner and noise unit against the model,
+                            with the bench as intake, DMRS generator, ring, store and
+                            registers, random stalls, a full ring, cancels and reset
+``demod_emitter``           emitter against the model, every level and size, random
+                            store contents and gains, n_shift edges, ABORT and reset
+                            in an image, random TREADY
+``demod``                   the block against the model (section 9.3)
+``chain``                   ``hfs_demod_top`` into ``hfs_top`` on every committed case,
+                            and a reset of both in an image
+==========================  ==========================================================
+
+9.3 Top-level tests
+-------------------
+
+Every test of the ``demod`` bench checks each image beat and TLAST against the model,
+the measurement registers and noise flags after every good load, and ``irq`` against
+the enabled status bits. It also derives section 10 of the specification again itself
+and holds the model to it. The tests are listed below.
+
+====================================  ==================================================
+Test                                  Scope
+====================================  ==================================================
+``single``, ``random``                random legal configurations and channels, several
+                                      levels per load, random backpressure on both
+                                      streams
+``regs``                              every register, reset values, access rules
+``config_error``                      START refused for every illegal condition
+``start_refused``                     START refused during a load, an image and with a
+                                      command queued
+``config_writes``                     configuration written between images and during
+                                      one
+``image_drop``, ``image_refused``     commands dropped or refused with IMAGE_ERROR
+``length_error``                      early and missing TLAST, the drain
+``abort_load``, ``abort_image``       ABORT before the first beat, in a load, in images
+``noise_flags``                       NOISE_FALLBACK, NOISE_ZERO and both together
+``reset_load``, ``reset_image``       reset in a load and in an image, and an access on
+                                      every port in the first cycle after it
+``races``                             the requests of specification section 8, cycle
+                                      by cycle
+``handler``, ``shift``                the DR-14 handler sequence and the DR-15 shifts
+``timing``                            the cycle figures of specification section 11
+``corner_*``                          non-contiguous maps, one-RB regions, truncated
+                                      windows, every legal (duration, L_b, R), 1 and 32
+                                      CCEs, one candidate, full-scale input, zero noise
+``soak``                              a random mix of loads, errors, ABORTs and resets
+                                      of one to six cycles
+====================================  ==================================================
