@@ -159,6 +159,13 @@ is known to fail. One target, the standard-cell area, is missed.
        model with double precision and the perfect-knowledge loss have not been run,
        and it has no layout piece. These come with the demodulator's closure. The
        model already has the double-precision and perfect-knowledge modes.
+   * - Chain runs left out of coverage
+     - The chain bench's runs are not merged into the coverage report. After
+       ``chain/reset_mid_image.2`` resets both blocks, the decoder stays idle for a
+       whole load with unreset rate-recovery registers holding random values, and its
+       combinational logic then takes the branch that an exclusion shows no hypothesis
+       can take (N below the smallest code of a hypothesis). The decoder's own benches
+       define its coverage.
    * - Unit benches
      - Only the load back end (estimator, combiner and noise unit) and the emitter have
        benches of their own. The intake, the DMRS generator, the registers, the ring
