@@ -192,9 +192,10 @@ map of TS 38.331 frequencyDomainResources with group 0 in bit 0. The CRB offset 
 common resource block index of the first RB of group 0 relative to the DMRS reference
 point (zero for CORESET 0, whose reference is its own lowest RB).
 
-``irq`` is high in every cycle in which a bit of ``IRQ_STATUS`` and the same bit of
-``IRQ_ENABLE`` are both one, and low while ``rst_n`` is low. It is formed from the two
-registers without a further flop, so it changes in the cycle in which they do.
+``irq`` is driven from a register. Reset clears it, and every other clock edge loads it
+with one when a bit of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both one,
+and with zero otherwise. The output is gated by ``rst_n``, so it follows a change of
+either register one cycle later and is low throughout reset.
 
 The measurement registers (0x040 to 0x058) are written when a load ends good, in the
 cycle in which ``READY`` is set, and hold their values until the next good load. Their

@@ -138,6 +138,7 @@ module hfs_demod_regs
 
   logic        [   IRQ_CAUSES-1:0] irq_status_q;
   logic        [   IRQ_CAUSES-1:0] irq_enable_q;
+  logic                            irq_q;
 
   logic        [     ENERGY_W-1:0] energy_q;
   logic        [     WEIGHT_W-1:0] weight_q;
@@ -653,16 +654,19 @@ module hfs_demod_regs
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
       if (write_ok && is_irq_enable) begin
         irq_enable_q <= pwdata[IRQ_CAUSES-1:0];
       end
+      irq_q <= |(irq_status_q & irq_enable_q);
     end
   end
 
-  // The flops hold their value in the first reset cycle, so the output is
-  // gated to be low for the whole reset.
-  assign irq = rst_n && |(irq_status_q & irq_enable_q);
+  // The interrupt controller samples irq on a clock of its own, so irq comes
+  // from one flop and cannot pulse while two registers change. The flop holds
+  // its value in the first reset cycle, so it is gated low for the whole reset.
+  assign irq = irq_q && rst_n;
 
 endmodule

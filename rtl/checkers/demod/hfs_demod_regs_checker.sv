@@ -220,8 +220,15 @@ module hfs_demod_regs_checker
   a_irq_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
 
-  a_irq_is_enabled_causes :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+  a_irq_low_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !irq);
 
   a_image_done_event_wins :
   assert property (@(posedge clk) disable iff (!rst_n) image_done |=> irq_status[IRQ_IMAGE_DONE]);
