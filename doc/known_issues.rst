@@ -143,11 +143,11 @@ past its aim of 30 minutes.
    * - Item
      - Reason
    * - Standard-cell area over its limit
-     - ``make synth-demod`` reports 0.0102 mm² of standard cells against the limit of
+     - ``make synth-demod`` reports 0.0101 mm² of standard cells against the limit of
        0.01 mm². The first synthesis gave 0.0122 mm². Combining at half the rate, fewer
        pipeline registers, shared multipliers and a leaner noise unit brought it to
-       0.0102 mm², and the flow's area script for ABC gave 0.0105 mm² on the same RTL,
-       so it is not used. About 2,800 µm² are flops, most of them the pilot buffers of
+       0.0102 mm², and the flow's area script for ABC gave 0.0105 mm² on that RTL, so
+       it is not used. About 2,800 µm² are flops, most of them the pilot buffers of
        the estimator and combiner (2,520 flops) and the REG exponents (768 flops).
        Moving the exponents into the 64 unused rows of the data store is the next step.
    * - CI time over its aim
