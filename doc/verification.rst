@@ -731,9 +731,11 @@ Bench or check              Scope
 -------------------
 
 Every test of the ``demod`` bench checks each image beat and TLAST against the model,
-the measurement registers and noise flags after every good load, and ``irq`` against
-the enabled status bits. It also derives section 10 of the specification again itself
-and holds the model to it. The tests are listed below.
+the measurement registers and noise flags after every good load, and ``irq`` in every
+cycle against the enabled status bits of the cycle before, low throughout reset. The
+bench reads ``IRQ_STATUS`` and ``IRQ_ENABLE`` for this check through a read-only
+backdoor into the register unit. It also derives section 10 of the specification again
+itself and holds the model to it. The tests are listed below.
 
 ====================================  ==================================================
 Test                                  Scope

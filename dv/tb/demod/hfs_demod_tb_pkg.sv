@@ -941,11 +941,12 @@ package hfs_demod_tb_pkg;
     // Port monitors
     int                       reset_violations;
     int                       irq_violations;
+    int                       irq_cause_violations;
     int                       ready_violations;
-    longint unsigned          ready_edges      [$];
-    longint unsigned          irq_rises        [$];
+    longint unsigned          ready_edges          [$];
+    longint unsigned          irq_rises            [$];
     longint unsigned          closed_since;
-    bit                       closed                = 1'b1;
+    bit                       closed                    = 1'b1;
 
     // Bench copies of what was written
     logic               [6:0] irq_enable;
@@ -957,8 +958,8 @@ package hfs_demod_tb_pkg;
     longint unsigned          command_edge;
 
     // Watchdog
-    longint unsigned          deadline              = 2_000_000;
-    string                    waiting_for           = "the test to begin";
+    longint unsigned          deadline                  = 2_000_000;
+    string                    waiting_for               = "the test to begin";
     string                    test_name;
 
     // Packets ended when IMAGE_DONE was last cleared
@@ -992,17 +993,46 @@ package hfs_demod_tb_pkg;
       join_none
     endtask
 
-    // In reset no port may complete a transfer and irq is low. Out of reset
-    // irq stays low while every cause has been disabled for two cycles. The
+    // In reset no port may complete a transfer and irq is low. In every
+    // cycle irq is the OR of the causes set and enabled in the cycle before,
+    // or zero when that cycle was in reset, and out of reset it stays low
+    // while every cause has been disabled for two cycles. The
     // edges with s_axis_tready high are kept and judged at the next START,
     // because a load opens in the START's access phase, which the driver
     // reports a few cycles later.
     task automatic monitor();
-      bit irq_before = 1'b0;
+      bit                    irq_before = 1'b0;
+      bit                    irq_due = 1'b0;
+      logic [IRQ_CAUSES-1:0] status_before = '0;
+      logic [IRQ_CAUSES-1:0] enable_before = '0;
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n && vif.irq && !irq_before) irq_rises.push_back(vif.cycle);
         irq_before = vif.rst_n && vif.irq;
+
+        // Registered irq
+        if (vif.irq !== (vif.rst_n && irq_due)) begin
+          irq_cause_violations++;
+          if (irq_cause_violations <= 4)
+            check(1'b0, $sformatf(
+                  {
+                    "cycle %0d: irq %0d, expected %0d from IRQ_STATUS %02h and IRQ_ENABLE %02h",
+                    " of the cycle before (now %02h and %02h, rst_n %0d)"
+                  },
+                  vif.cycle,
+                  vif.irq,
+                  vif.rst_n && irq_due,
+                  status_before,
+                  enable_before,
+                  vif.irq_status,
+                  vif.irq_enable,
+                  vif.rst_n
+                  ));
+        end
+        irq_due       = vif.rst_n && (vif.irq_status & vif.irq_enable) != 0;
+        status_before = vif.irq_status;
+        enable_before = vif.irq_enable;
+
         if (!vif.rst_n) begin
           if (vif.pready || vif.s_axis_tready || vif.m_axis_tvalid || vif.irq) begin
             reset_violations++;
@@ -1928,13 +1958,19 @@ package hfs_demod_tb_pkg;
             env.board.finished.size(),
             env.board.packets_failed
             ));
-      check(env.reset_violations == 0 && env.ready_violations == 0 && env.irq_violations == 0,
-            $sformatf(
-            "port rules held: %0d in reset, %0d s_axis_tready while closed, %0d irq while disabled",
-            env.reset_violations,
-            env.ready_violations,
-            env.irq_violations
-            ));
+      check(
+          env.reset_violations == 0 && env.ready_violations == 0 && env.irq_violations == 0
+            && env.irq_cause_violations == 0,
+          $sformatf(
+          {
+            "port rules held: %0d in reset, %0d s_axis_tready while closed, %0d irq while",
+            " disabled, %0d irq apart from the enabled causes of the cycle before"
+          },
+          env.reset_violations,
+          env.ready_violations,
+          env.irq_violations,
+          env.irq_cause_violations
+          ));
       check(env.sink.stability_errors == 0 && env.sink.tlast_errors == 0,
             "output beats held until taken, TLAST only with TVALID");
       info($sformatf("%0d loads, %0d image commands", env.loads_run, env.images_run));

@@ -45,6 +45,11 @@ module tb_demod;
       .irq          (ports.irq)
   );
 
+  // No port shows IRQ_STATUS and IRQ_ENABLE in every cycle, so the monitor
+  // reads them by a read-only backdoor.
+  assign ports.irq_status = u_dut.u_regs.irq_status_q;
+  assign ports.irq_enable = u_dut.u_regs.irq_enable_q;
+
   // ==========================================================================
   // Watchdog
   // ==========================================================================

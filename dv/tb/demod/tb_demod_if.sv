@@ -38,6 +38,10 @@ interface tb_demod_if (
 
   logic                             irq;
 
+  // Interrupt registers, copied from the DUT by the top
+  logic            [IRQ_CAUSES-1:0] irq_status;
+  logic            [IRQ_CAUSES-1:0] irq_enable;
+
   // The count is read right after an edge, before it moves, so a class sees
   // the number of edges that came before the one it woke on.
   initial cycle = 0;
