@@ -194,7 +194,7 @@ package hfs_demod_tb_corner_pkg;
         env.queue_image(load, 16, env.rng.range(0, 65535), env.rng.range(0, 65535), dropped);
       env.waiting_for = {name, ": LOAD_DONE interrupt"};
       while (env.irq_rises.size() == rises) @(posedge env.vif.clk);
-      ready_edge = env.irq_rises[rises];
+      ready_edge = env.irq_rises[rises] - IRQ_DELAY;
       env.wait_source(name);
       load_cycles  = env.source.last_edge - env.start_edge;
       ready_cycles = ready_edge - env.source.last_edge;

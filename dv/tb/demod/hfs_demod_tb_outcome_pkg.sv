@@ -659,12 +659,14 @@ package hfs_demod_tb_outcome_pkg;
       end
       env.wait_source(load.name);
       env.close_input(env.source.last_edge);
-      high = env.ready_count(offending + LENGTH_ERROR_IRQ_LIMIT, env.source.last_edge);
+
+      // Drain judged from the cycle by which LENGTH_ERROR reads one
+      high = env.ready_count(offending + LENGTH_ERROR_LIMIT, env.source.last_edge);
       check(env.source.taken == beats.size(), $sformatf(
             "%s: all %0d extra beats taken and dropped", load.name, extra));
-      if (env.source.last_edge >= offending + LENGTH_ERROR_IRQ_LIMIT)
-        check(high == int'(env.source.last_edge - offending - LENGTH_ERROR_IRQ_LIMIT + 1),
-              $sformatf("%s: s_axis_tready high in every cycle of the drain", load.name), 1'b1);
+      if (env.source.last_edge >= offending + LENGTH_ERROR_LIMIT)
+        check(high == int'(env.source.last_edge - offending - LENGTH_ERROR_LIMIT + 1), $sformatf(
+              "%s: s_axis_tready high in every cycle of the drain", load.name), 1'b1);
 
       next = env.random_load($sformatf("load after missing TLAST %0d", round));
       env.begin_load_offered(next);
@@ -961,7 +963,8 @@ package hfs_demod_tb_outcome_pkg;
       env.source.resume_at = last_label;
     endtask
 
-    // Cycles from the last beat to the rise of irq with LOAD_DONE enabled
+    // Cycles from the last beat to the first with READY, which is one cycle
+    // before the rise of irq with LOAD_DONE enabled
     task automatic reference_latency(tb_load load, output longint unsigned latency);
       longint unsigned last_label;
       longint unsigned rise;
@@ -969,8 +972,13 @@ package hfs_demod_tb_outcome_pkg;
       held_load(load, last_label);
       env.wait_source(load.name);
       env.irq_rise_after(env.source.last_edge, int'(READY_LIMIT) + 8, rise);
-      latency = rise - env.source.last_edge;
-      info($sformatf("%s: irq rises %0d cycles after the last beat", load.name, latency));
+      latency = rise - IRQ_DELAY - env.source.last_edge;
+      info($sformatf(
+           "%s: irq rises %0d cycles after the last beat, so READY reads one from %0d",
+           load.name,
+           rise - env.source.last_edge,
+           latency
+           ));
       check(rise != 0, {load.name, ": LOAD_DONE interrupt after a held last beat"});
       env.end_load(load);
       env.set_irq_enable(7'h00);

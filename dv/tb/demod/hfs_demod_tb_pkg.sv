@@ -82,9 +82,13 @@ package hfs_demod_tb_pkg;
   localparam longint READY_LIMIT = 256;
   localparam longint IMAGE_LIMIT = 480;
 
-  // LENGTH_ERROR follows the offending beat within two cycles, and irq may
-  // follow the status bit by one more.
-  localparam longint LENGTH_ERROR_IRQ_LIMIT = 3;
+  // irq follows IRQ_STATUS and IRQ_ENABLE one cycle later
+  localparam longint IRQ_DELAY = 1;
+
+  // LENGTH_ERROR is set at most two cycles after the offending beat, so it
+  // reads one by the third.
+  localparam longint LENGTH_ERROR_LIMIT = 3;
+  localparam longint LENGTH_ERROR_IRQ_LIMIT = LENGTH_ERROR_LIMIT + IRQ_DELAY;
 
   function automatic int queue_count_of(logic [31:0] status);
     return int'(status[11:8]);
@@ -996,10 +1000,10 @@ package hfs_demod_tb_pkg;
     // In reset no port may complete a transfer and irq is low. In every
     // cycle irq is the OR of the causes set and enabled in the cycle before,
     // or zero when that cycle was in reset, and out of reset it stays low
-    // while every cause has been disabled for two cycles. The
-    // edges with s_axis_tready high are kept and judged at the next START,
-    // because a load opens in the START's access phase, which the driver
-    // reports a few cycles later.
+    // while every cause has been disabled for two cycles. The edges with
+    // s_axis_tready high are kept and judged at the next START, because a
+    // load opens in the START's access phase, which the driver reports a few
+    // cycles later.
     task automatic monitor();
       bit                    irq_before = 1'b0;
       bit                    irq_due = 1'b0;
