@@ -217,8 +217,9 @@ layout.
 The counters are cleared when a job starts and count until it ends.
 ``CNT_DECODED`` counts decoded hypotheses, ``CNT_DUPLICATE`` the FOUND and NOT_FOUND
 records of descriptors that are not the first member of their hypothesis, and
-``CNT_CYCLES`` the cycles in which ``STATUS.BUSY`` is one, saturating at 2^32-1.
-While a job runs, the counters move as the scheduler issues hypotheses and orders
+``CNT_CYCLES`` the cycles in which ``STATUS.BUSY`` is one, saturating at 2^32-1. A read
+of ``CNT_CYCLES`` during a job returns the busy cycles before the cycle of its access
+phase. While a job runs, the counters move as the scheduler issues hypotheses and orders
 records, ahead of the output stream. Their values are final when JOB_DONE is set.
 
 5 CORESET input stream
@@ -240,7 +241,9 @@ Each stream is written into the CCE buffer from LLR 0. The first beat sets
 and latches ``CCE_COUNT`` as floor(8B/108) capped at 32, where B is the number of beats
 of the stream, padding included. A stream of one beat never shows ``RECEIVING``. A
 stream has at most 432 beats that are stored (32 CCEs). Later beats of the same stream
-are accepted and dropped, and the first of them sets ``IRQ_STATUS.STREAM_ERR``.
+are accepted and dropped, and the first of them sets ``IRQ_STATUS.STREAM_ERR``. The bit
+reads as one from the second cycle after the cycle in which that beat is taken, and a
+W1C write whose access phase falls in the cycle between leaves it set.
 
 5.3 Ready rule
 --------------
@@ -387,7 +390,7 @@ Bits     Field             Value
 5:0      ``INDEX``         descriptor index (0 for PBCH)
 7:6      ``STATUS``        0 FOUND, 1 NOT_FOUND, 2 SKIPPED, 3 INVALID
 13:8     ``FIRST_MEMBER``  first member of the hypothesis, or ``INDEX`` when SKIPPED or
-                           INVALID
+                           INVALID (0 for PBCH)
 15:14    ``RNTI_LIST``     descriptor's ``RNTI_LIST`` field (0 for PBCH)
 18:16    ``RNTI_ENTRY``    matched entry within the list when FOUND, else 0 (0 for PBCH)
 19       ``PBCH``          1 for the PBCH record
@@ -428,6 +431,15 @@ table, clears ``LOADED`` and ``RECEIVING`` and drops a partly received stream. A
 ports work normally from the first cycle after ``rst_n`` rises. An APB transfer and an
 input beat can complete in that cycle, and the output stream, which holds nothing after
 a reset, is ready to carry the first record of the next job.
+
+``rst_n`` does not reset the CORESET source or the record sink. When a source goes on
+with a CORESET cut by a reset, the block loads the remaining beats from LLR 0 as a new
+CORESET with no error (after a reset that follows beat 200 of 432, the last 232 beats
+load with ``CCE_COUNT`` 17). A record cut after some of its beats ends without
+``m_axis_tlast``, and the sink reads the header of the next record as its payload. The
+CORESET source and the record sink must be reset with the block, or restarted at a
+packet boundary, because a packet cut by a reset is neither finished nor recognised
+afterwards.
 
 11 Decoding
 ===========
