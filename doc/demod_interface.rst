@@ -241,7 +241,9 @@ and the other nine are data REs.
 no beat is taken before a configuration exists. From the cycle after an accepted
 START until the load's last beat (section 6.2), ``s_axis_tready`` may be low for flow
 control, and the load time of section 11 bounds the stalls. While ``STATUS.DRAINING``
-is one, ``s_axis_tready`` is high in every cycle.
+is one, ``s_axis_tready`` is high in every cycle. After an ABORT in mid-load it may
+still be low in the first cycle after the access phase, before ``DRAINING`` sets
+(section 6.4).
 
 6 Loads
 =======
@@ -299,12 +301,14 @@ State                                              Effect
 =================================================  ===============================================
 Load in progress, no beat taken yet                ``LOADING`` clears, ``s_axis_tready`` is low
                                                    from the next cycle, the queue is emptied
-Load in progress, one or more beats taken, before  ``DRAINING`` sets, beats are taken and dropped
-the beat with ``s_axis_tlast``                     up to the one with ``s_axis_tlast``, which
-                                                   clears ``LOADING`` and ``DRAINING``, and the
-                                                   queue is emptied
-Load in progress, its last beat taken, ``READY``   ``LOADING`` clears, ``READY`` is never set for
-not yet set                                        this load, and the queue is emptied
+Beats of a load taken, none with ``s_axis_tlast``  every beat taken from the next cycle on is
+                                                   dropped, up to the one with ``s_axis_tlast``,
+                                                   which clears ``LOADING`` and ``DRAINING``, and
+                                                   the queue is emptied. ``DRAINING`` is one from
+                                                   the second cycle after the access phase up to
+                                                   that beat
+Last beat of a load taken, ``READY`` not yet set   ``LOADING`` clears, ``READY`` is never set for
+                                                   this load, and the queue is emptied
 Load draining (``DRAINING``)                       none
 ``READY`` set                                      ``READY`` clears and the queue is emptied. An
                                                    image in progress finishes its packet and sets
@@ -373,12 +377,13 @@ Requests in the same cycle                          Outcome
 W1C write of a status bit and a new event of it     the bit is set
 Accepted START and an input beat                    the beat is not taken (``s_axis_tready``
                                                     is low in that cycle)
-ABORT and the beat that ends a load                 the beat is taken first, then ABORT acts on
-                                                    the state after it (last beat taken: no
-                                                    ``READY``, queue emptied)
+ABORT and a beat of a load                          the beat is taken first, then ABORT acts on
+                                                    the state after it (``DRAINING`` after the
+                                                    first beat, no ``READY`` and an emptied
+                                                    queue after the last)
 ABORT and the cycle in which ``READY`` would set    ``READY`` stays clear
-``IMAGE_CMD`` write and the cycle in which          the command is judged as during the load
-``READY`` sets                                      and queued, then runs
+``IMAGE_CMD`` write as ``READY`` sets               the command is judged as during the load
+                                                    and queued, then runs
 ``IMAGE_CMD`` write and a length error              the command is judged as during the load,
                                                     queued, and dropped with the others
 ABORT and a length error                            the waiting commands are dropped with
@@ -391,16 +396,17 @@ Configuration write and START in one access         impossible, one register per
 9 Reset
 =======
 
-``rst_n`` resets every unit, and one cycle low is a full reset. While it is low, ``s_axis_tready``, ``m_axis_tvalid`` and
-``pready`` are low, and ``irq`` is low. Reset clears ``READY``, empties the command
-queue, clears every status bit, measurement register and the shadow, and sets every
-configuration register to its reset value. All three ports work normally in the first
+``rst_n`` resets every unit, and one cycle low is a full reset. While it is low,
+``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. Reset clears
+``READY``, empties the command queue, clears every status bit, measurement register and
+the shadow, and sets every configuration register to its reset value. All three ports work normally in the first
 cycle after ``rst_n`` rises: an APB transfer completes, and the block is idle, so no
 input beat is taken and no output beat is offered until a START.
 
-A reset in the middle of an image leaves a downstream decoder with part of a packet,
-which the next image would extend. A system therefore resets the demodulator and the
-decoder together.
+A reset in the middle of a load leaves the rest of its packet at the RE source, where
+the next load would take it. A reset in the middle of an image leaves a downstream
+decoder with part of a packet, which the next image would extend. A system therefore
+resets the RE source, the demodulator and the decoder together.
 
 10 Algorithm
 ============
@@ -640,9 +646,10 @@ Interval                                                Limit
 ======================================================  ========================
 Accepted START to the last beat of a load of B beats    at most B + 160 cycles
 Last beat of a good load to ``READY``                   at most 256 cycles
-Image command (or ``READY``, when the command was       at most 480 cycles
-queued before it) to the last beat of a 32-CCE image
+Image command to the last beat of a 32-CCE image        at most 480 cycles
 ======================================================  ========================
+
+An image whose command was queued before ``READY`` is timed from ``READY``.
 
 12 Memories
 ===========
