@@ -1074,14 +1074,9 @@ package hfs_demod_tb_outcome_pkg;
         info({"ABORT offset:LOAD_DONE", seen});
         check(ordered && first_done > 0, $sformatf(
               "LOAD_DONE only for ABORT after READY, first at offset %0d", first_done));
-        check(
-            first_done == -1000 || (first_done >= longint'(latency) - 1
-              && first_done <= longint'(latency)),
-            $sformatf(
-            "first LOAD_DONE offset %0d sits at the READY cycle given by irq (%0d, or one less)",
-            first_done,
-            latency
-            ));
+        check(first_done == -1000 || first_done == longint'(latency), $sformatf(
+              "first LOAD_DONE offset %0d is the first cycle with READY (%0d)", first_done, latency
+              ));
       end
     endtask
 
