@@ -176,6 +176,14 @@ past its aim of 30 minutes.
      - Only the load back end (estimator, combiner and noise unit) and the emitter have
        benches of their own. The intake, the DMRS generator, the registers, the ring
        and the store are tested at the top level and in the chain.
+   * - ABORT with a first beat or a length error
+     - No test places the access phase of an ABORT in the cycle in which the first beat
+       of a load is taken, in the cycle of a beat that makes a length error, or in the
+       cycle in which the length error is flagged. The outcomes that the
+       specification's requests table gives for them were read from the RTL, not run.
+       With the offending beat, the RTL takes the beat first, sets ``LENGTH_ERROR`` and
+       empties the queue through ABORT, without ``IMAGE_ERROR``. ``soak`` draws ABORTs
+       after random beats but does not aim at these cycles.
    * - Signal power with DMRS in used bundles only
      - With the precoder granularity of the REG bundle, a transmitter may send the DMRS
        only in the bundles that carry a PDCCH. The residual energy stays unbiased, but
