@@ -192,10 +192,11 @@ map of TS 38.331 frequencyDomainResources with group 0 in bit 0. The CRB offset 
 common resource block index of the first RB of group 0 relative to the DMRS reference
 point (zero for CORESET 0, whose reference is its own lowest RB).
 
-``irq`` is driven from a register. Reset clears it, and every other clock edge loads it
-with one when a bit of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both one,
-and with zero otherwise. The output is gated by ``rst_n``, so it follows a change of
-either register one cycle later and is low throughout reset.
+``irq`` is driven from a register. Reset clears it, and at every clock edge out of
+reset it is loaded with one when a bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both one, and with zero otherwise. It therefore follows a change of
+either register one cycle later. The output is gated by ``rst_n``, so it is low
+throughout reset.
 
 The measurement registers (0x040 to 0x058) are written when a load ends good, in the
 cycle in which ``READY`` is set, and hold their values until the next good load. Their
@@ -242,8 +243,7 @@ no beat is taken before a configuration exists. From the cycle after an accepted
 START until the load's last beat (section 6.2), ``s_axis_tready`` may be low for flow
 control, and the load time of section 11 bounds the stalls. While ``STATUS.DRAINING``
 is one, ``s_axis_tready`` is high in every cycle. After an ABORT in mid-load it may
-still be low in the first cycle after the access phase, before ``DRAINING`` sets
-(section 6.4).
+still be low in the first cycle after the access phase (section 6.4).
 
 6 Loads
 =======
@@ -304,9 +304,10 @@ Load in progress, no beat taken yet                ``LOADING`` clears, ``s_axis_
 Beats of a load taken, none with ``s_axis_tlast``  every beat taken from the next cycle on is
                                                    dropped, up to the one with ``s_axis_tlast``,
                                                    which clears ``LOADING`` and ``DRAINING``, and
-                                                   the queue is emptied. ``DRAINING`` is one from
-                                                   the second cycle after the access phase up to
-                                                   that beat
+                                                   the queue is emptied. Unless that beat is taken
+                                                   in the first cycle after the access phase,
+                                                   ``DRAINING`` is one from the second cycle up
+                                                   to it
 Last beat of a load taken, ``READY`` not yet set   ``LOADING`` clears, ``READY`` is never set for
                                                    this load, and the queue is emptied
 Load draining (``DRAINING``)                       none
@@ -380,13 +381,16 @@ Accepted START and an input beat                    the beat is not taken (``s_a
 ABORT and a beat of a load                          the beat is taken first, then ABORT acts on
                                                     the state after it (``DRAINING`` after the
                                                     first beat, no ``READY`` and an emptied
-                                                    queue after the last)
+                                                    queue after the last). A beat that makes a
+                                                    length error sets ``LENGTH_ERROR``, and the
+                                                    commands that ABORT empties are dropped
+                                                    without ``IMAGE_ERROR``
 ABORT and the cycle in which ``READY`` would set    ``READY`` stays clear
 ``IMAGE_CMD`` write as ``READY`` sets               the command is judged as during the load
                                                     and queued, then runs
 ``IMAGE_CMD`` write and a length error              the command is judged as during the load,
                                                     queued, and dropped with the others
-ABORT and a length error                            the waiting commands are dropped with
+ABORT as ``LENGTH_ERROR`` sets                      the waiting commands are dropped with
                                                     ``IMAGE_ERROR``
 ``IMAGE_CMD`` write and an image start              the started command leaves the queue first,
                                                     so a full queue accepts the write
@@ -397,11 +401,12 @@ Configuration write and START in one access         impossible, one register per
 =======
 
 ``rst_n`` resets every unit, and one cycle low is a full reset. While it is low,
-``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and ``irq`` are low. Reset clears
-``READY``, empties the command queue, clears every status bit, measurement register and
-the shadow, and sets every configuration register to its reset value. All three ports work normally in the first
-cycle after ``rst_n`` rises: an APB transfer completes, and the block is idle, so no
-input beat is taken and no output beat is offered until a START.
+``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` are low, and ``irq`` is low as
+section 4.2 states. Reset clears ``READY``, empties the command queue, clears every
+status bit, measurement register and the shadow, and sets every configuration register
+to its reset value. All three ports work normally in the first cycle after ``rst_n``
+rises: an APB transfer completes, and the block is idle, so no input beat is taken and
+no output beat is offered until a START.
 
 A reset in the middle of a load leaves the rest of its packet at the RE source, where
 the next load would take it. A reset in the middle of an image leaves a downstream

@@ -145,8 +145,8 @@ past its aim of 30 minutes.
    * - Standard-cell area over its limit
      - ``make synth-demod`` reports 0.0101 mm² of standard cells against the limit of
        0.01 mm². The first synthesis gave 0.0122 mm². Combining at half the rate, fewer
-       pipeline registers, shared multipliers and a leaner noise unit brought it to
-       0.0102 mm², and the flow's area script for ABC gave 0.0105 mm² on that RTL, so
+       pipeline registers, shared multipliers and a leaner noise unit brought it close
+       to the limit, and the flow's area script for ABC gave more area (0.0105 mm²), so
        it is not used. About 2,800 µm² are flops, most of them the pilot buffers of
        the estimator and combiner (2,520 flops) and the REG exponents (768 flops).
        Moving the exponents into the 64 unused rows of the data store is the next step.
@@ -177,13 +177,11 @@ past its aim of 30 minutes.
        benches of their own. The intake, the DMRS generator, the registers, the ring
        and the store are tested at the top level and in the chain.
    * - ABORT with a first beat or a length error
-     - No test places the access phase of an ABORT in the cycle in which the first beat
-       of a load is taken, in the cycle of a beat that makes a length error, or in the
-       cycle in which the length error is flagged. The outcomes that the
-       specification's requests table gives for them were read from the RTL, not run.
-       With the offending beat, the RTL takes the beat first, sets ``LENGTH_ERROR`` and
-       empties the queue through ABORT, without ``IMAGE_ERROR``. ``soak`` draws ABORTs
-       after random beats but does not aim at these cycles.
+     - No test of the suite places the access phase of an ABORT in the cycle in which
+       the first beat of a load is taken, in the cycle of a beat that makes a length
+       error, or in the cycle in which ``LENGTH_ERROR`` sets. The outcomes that the
+       specification's requests table gives for them were read from the RTL. ``soak``
+       draws ABORTs after random beats but does not aim at these cycles.
    * - Signal power with DMRS in used bundles only
      - With the precoder granularity of the REG bundle, a transmitter may send the DMRS
        only in the bundles that carry a PDCCH. The residual energy stays unbiased, but
