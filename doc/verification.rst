@@ -370,15 +370,14 @@ held back for request room (``c_read_claim_row_held``).
 Three points are excluded because proofs of ``make formal`` show that no input reaches
 them (section 6). They are listed below.
 
-================================================  ==========================================
-Point                                             Proof
-================================================  ==========================================
-``hfs_sc_sequencer``, no push in ``WALK_FORK``    ``hfs_walk_waits/fork``
-``hfs_sc_sequencer``, a request queued in         ``hfs_walk_waits/end`` with
-``WALK_END``                                      ``hfs_walk_order/prove``
-``hfs_search_scheduler``, PBCH record scan with   ``hfs_search_scheduler/slot``
-the command slot taken
-================================================  ==========================================
+==========================================================================  ==========================================
+Point                                                                       Proof
+==========================================================================  ==========================================
+``hfs_sc_sequencer``, no push in ``WALK_FORK``                              ``hfs_walk_waits/fork``
+``hfs_sc_sequencer``, a request queued in ``WALK_END``                      ``hfs_walk_waits/end`` with
+                                                                            ``hfs_walk_order/prove``
+``hfs_search_scheduler``, PBCH record scan with the command slot taken      ``hfs_search_scheduler/slot``
+==========================================================================  ==========================================
 
 The other wait arms of the walk open only while the result builder holds an outcome,
 which the decode-core bench does in ``core/holdoff`` and the top-level bench under
@@ -393,63 +392,63 @@ unit's own checker or in ``rtl/checkers/hfs_formal_mirror_checker.sv``, and runs
 top-level benches. An undecided proof, an error or a time-out fails the target. The
 tasks are listed below.
 
-==========================  ==================================================  ===================
-Unit                        Properties                                          Method
-==========================  ==================================================  ===================
-``hfs_result_fifo``         order kept, nothing lost or duplicated (tracked     k-induction, k = 20
-                            beat), level and flags exact, output held under
-                            backpressure, nothing taken in reset
-``hfs_desc_queue``          count follows pushes and clears, entries hold what  k-induction, k = 4
-                            was pushed, a full queue is unchanged by a push
-``hfs_chan_buffer``         ownership set by ``fill_done`` and cleared by       k-induction, k = 4
-                            ``release_buf``, reads on both ports return the
-                            data written before ``fill_done``, with free
-                            writes of one row per column a cycle
-``hfs_cce_buffer``          ``s_axis_tready`` rule, LOADED, RECEIVING and       k-induction, k = 4
-                            CCE_COUNT against a reference, one STREAM_ERR at
-                            beat 433, store row writes with their zero
-                            padding, the grant rule and the read data after a
-                            grant, against a store model whose read port the
-                            core takes at will
-``hfs_regs``                ``pready``, every ``pslverr`` cause, locks,         k-induction, k = 6
-                            commands, W1C with the event winning, registered
-                            ``irq``
-``hfs_search_scheduler``    one record per descriptor in order, members of a    k-induction, k = 2
-                            hypothesis placed together, budget, hypotheses in
-                            queue order and in step for both consumers, take
-                            and hold, progress within 4·count + 8 cycles, for
-                            jobs of up to 9 descriptors
-``hfs_ownership``           every LLR and partial-sum row of                    proof by abc pdr
-                            ``hfs_sc_datapath`` and ``hfs_psum_network`` is
-                            written only while the writing lane alone
-                            references it, at ``L_MAX`` = 4 for N = 32 to 512,
-                            with the operations, remaps, combines and starts
-                            free within the sequencer's rules and the macro
-                            write one cycle late
-``hfs_progress``            the decode core at ``L_MAX`` = 2, N = 32 and 64,    k-induction, k = 6
-                            with free code tables, keeps the rules that the
-                            ownership proof assumes and ends a decode within
-                            231 cycles at N = 32 and 457 at N = 64 with the
-                            outcome always taken (``prove``, ``prove_n64``),
-                            or within 237 and 463 cycles in which no outcome
-                            is held with the builder's ready free
-                            (``hold_prove``, ``hold_prove_n64``), where the
-                            specification's bound scaled to N = 32 is 311
-``hfs_walk_waits`` (fork)   the decode core at ``L_MAX`` = 8 with free node     proof by abc pdr
-                            types, every code size and the outcome taken at
-                            will: every fork request of the walk finds room
-                            in the request queue and a ready fork
-``hfs_walk_waits`` (end)    the same: a request is queued at the end of a       proof by abc pdr
-                            decode only in a decode with no accepted
-                            selection, and an answered leaf implies an
-                            accepted selection
-``hfs_walk_order``          the sequencer alone at ``L_MAX`` = 8 with free      k-induction, k = 3
-                            inputs, every code size and one parity leaf whose
-                            every node is mixed: a decode ends only after a
-                            leaf has been answered
-``hfs_search_scheduler``    the PBCH record scan always finds the command       proof by abc pdr
-(slot)                      slot free
-==========================  ==================================================  ===================
+================================  ==================================================  ===================
+Unit                              Properties                                          Method
+================================  ==================================================  ===================
+``hfs_result_fifo``               order kept, nothing lost or duplicated (tracked     k-induction, k = 20
+                                  beat), level and flags exact, output held under
+                                  backpressure, nothing taken in reset
+``hfs_desc_queue``                count follows pushes and clears, entries hold what  k-induction, k = 4
+                                  was pushed, a full queue is unchanged by a push
+``hfs_chan_buffer``               ownership set by ``fill_done`` and cleared by       k-induction, k = 4
+                                  ``release_buf``, reads on both ports return the
+                                  data written before ``fill_done``, with free
+                                  writes of one row per column a cycle
+``hfs_cce_buffer``                ``s_axis_tready`` rule, LOADED, RECEIVING and       k-induction, k = 4
+                                  CCE_COUNT against a reference, one STREAM_ERR at
+                                  beat 433, store row writes with their zero
+                                  padding, the grant rule and the read data after a
+                                  grant, against a store model whose read port the
+                                  core takes at will
+``hfs_regs``                      ``pready``, every ``pslverr`` cause, locks,         k-induction, k = 6
+                                  commands, W1C with the event winning, registered
+                                  ``irq``
+``hfs_search_scheduler``          one record per descriptor in order, members of a    k-induction, k = 2
+                                  hypothesis placed together, budget, hypotheses in
+                                  queue order and in step for both consumers, take
+                                  and hold, progress within 4·count + 8 cycles, for
+                                  jobs of up to 9 descriptors
+``hfs_ownership``                 every LLR and partial-sum row of                    proof by abc pdr
+                                  ``hfs_sc_datapath`` and ``hfs_psum_network`` is
+                                  written only while the writing lane alone
+                                  references it, at ``L_MAX`` = 4 for N = 32 to 512,
+                                  with the operations, remaps, combines and starts
+                                  free within the sequencer's rules and the macro
+                                  write one cycle late
+``hfs_progress``                  the decode core at ``L_MAX`` = 2, N = 32 and 64,    k-induction, k = 6
+                                  with free code tables, keeps the rules that the
+                                  ownership proof assumes and ends a decode within
+                                  231 cycles at N = 32 and 457 at N = 64 with the
+                                  outcome always taken (``prove``, ``prove_n64``),
+                                  or within 237 and 463 cycles in which no outcome
+                                  is held with the builder's ready free
+                                  (``hold_prove``, ``hold_prove_n64``), where the
+                                  specification's bound scaled to N = 32 is 311
+``hfs_walk_waits`` (fork)         the decode core at ``L_MAX`` = 8 with free node     proof by abc pdr
+                                  types, every code size and the outcome taken at
+                                  will: every fork request of the walk finds room
+                                  in the request queue and a ready fork
+``hfs_walk_waits`` (end)          the same: a request is queued at the end of a       proof by abc pdr
+                                  decode only in a decode with no accepted
+                                  selection, and an answered leaf implies an
+                                  accepted selection
+``hfs_walk_order``                the sequencer alone at ``L_MAX`` = 8 with free      k-induction, k = 3
+                                  inputs, every code size and one parity leaf whose
+                                  every node is mixed: a decode ends only after a
+                                  leaf has been answered
+``hfs_search_scheduler`` (slot)   the PBCH record scan always finds the command       proof by abc pdr
+                                  slot free
+================================  ==================================================  ===================
 
 The scheduler harness closes its induction with a model of the search rules of the
 interface specification (section 7). From the queue as the scheduler classified it, the
