@@ -133,8 +133,7 @@ is known to fail.
 
 The items below concern the PDCCH demodulator. Every unit of it is in the RTL and
 tested, and none of the items is a known data corruption or hang. No test of its suite
-is known to fail. One target, the standard-cell area, is missed, and the CI run is
-past its aim of 30 minutes.
+is known to fail. One target, the standard-cell area, is missed.
 
 .. list-table::
    :header-rows: 1
@@ -150,11 +149,6 @@ past its aim of 30 minutes.
        it is not used. About 2,800 µm² are flops, most of them the pilot buffers of
        the estimator and combiner (2,520 flops) and the REG exponents (768 flops).
        Moving the exponents into the 64 unused rows of the data store is the next step.
-   * - CI time over its aim
-     - A clean ``.ci/run`` took 2,011 s on this 8-core machine, past the aim of 30
-       minutes (it took 1,065 s before the demodulator). Its benches, the chain bench's
-       coverage build and the sixteen new mutants, each built on its own copy, add the
-       difference. It stays far inside CI's limit of two hours.
    * - Mutant m40 waived
      - m40 sets the reset value of the noise unit's fallback flag to one. The
        registers copy the flag only in the cycle in which a load ends, when the noise
